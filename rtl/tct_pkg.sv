@@ -145,16 +145,16 @@ package tct_pkg;
 
   // Cluster from compact onwards
   typedef struct packed {
-    frame_t                frame;
-    logic                  top;
-    logic [COL_W-1:0]      col;
-    logic [ROW_W-1:0]      row;
-    sum_t                  energy;
-    logic [NHIT_W-1:0]     nhits;
+    frame_t                 frame;
+    logic                   top;
+    logic [COL_W-1:0]       col;
+    logic [ROW_W-1:0]       row;
+    sum_t                   energy;
+    logic [NHIT_W-1:0]      nhits;
     logic [2:0][LINE_W-1:0] colsum;
     logic [2:0][LINE_W-1:0] rowsum;
-    logic                  align_err;
-    logic                  overflow;
+    logic                   align_err;
+    logic                   overflow;
   } cluster_t;
 
   // Seed candidate data per position
@@ -258,18 +258,18 @@ package tct_pkg;
 
   // Singles instance configuration
   typedef struct packed {
-    logic                             enable;
-    logic                             xmin_enable;
-    logic                             pde_enable;
-    logic                             l1_enable;
-    logic                             l2_enable;
-    logic                             l1l2_enable;
-    logic                             l1l2x_enable;
-    sum_t                             emin;
-    sum_t                             emax;
-    logic [NHIT_W-1:0]                nmin;
-    logic signed [COL_W-1:0]          xmin;
-    logic [3:0][COEF_W-1:0]           pde;
+    logic                    enable;
+    logic                    xmin_enable;
+    logic                    pde_enable;
+    logic                    l1_enable;
+    logic                    l2_enable;
+    logic                    l1l2_enable;
+    logic                    l1l2x_enable;
+    sum_t                    emin;
+    sum_t                    emax;
+    logic [NHIT_W-1:0]       nmin;
+    logic signed [COL_W-1:0] xmin;
+    logic [3:0][COEF_W-1:0]  pde;
   } cfg_single_t;
 
   // Trigger output configuration
@@ -287,11 +287,11 @@ package tct_pkg;
 
   // Whole shadow configuration
   typedef struct packed {
-    cfg_run_t                         run;
-    cfg_cluster_t                     cluster;
-    cfg_single_t [NUM_SINGLES-1:0]    single;
-    cfg_trig_t                        trig;
-    cfg_readout_t                     readout;
+    cfg_run_t                      run;
+    cfg_cluster_t                  cluster;
+    cfg_single_t [NUM_SINGLES-1:0] single;
+    cfg_trig_t                     trig;
+    cfg_readout_t                  readout;
   } cfg_t;
 
   // Trigger sources

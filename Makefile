@@ -1,0 +1,98 @@
+# Thame-CTP build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+
+include tools/tools.mk
+
+TOP := tct_top
+BUILDS := large small formal
+BUILD_DIR := build
+SEED ?= 1
+PYTHON ?= python3
+MODEL_TIMEOUT ?= 300
+
+MACRO_MODELS := $(wildcard rtl/macro_models/*.sv)
+LINT_WAIVERS := dv/lint/waivers.vlt
+MODELS := $(wildcard dv/murphi/*.m)
+SV_FILES = $(shell find rtl dv -name '*.sv' | sort)
+
+# Tests, one folder under dv/ per line
+TESTS += unit/fifo
+TESTS += unit/ram
+
+# Modules that start a test from a random state
+RANDOM_START.fifo := tct_fifo
+
+TEST_NAMES := $(notdir $(TESTS))
+test_dir = dv/$(filter %/$(1),$(TESTS))
+test_top = $(basename $(notdir $(wildcard $(call test_dir,$(1))/tb_*.sv)))
+
+.PHONY: all lint test elab model mutants format format-check check-tools clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TEST_NAMES))
+.PHONY: $(addprefix model-,$(notdir $(basename $(MODELS))))
+
+all: lint test elab
+
+# Lint every build
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@test -f rtl/$*.f || { echo "lint $*: rtl/$*.f is missing"; exit 1; }
+	@echo "lint $*: Verilator"
+	$(call lint_verilator,$(TOP),rtl/$*.f rtl/sim_models.f,$(LINT_WAIVERS))
+	@echo "lint $*: slang"
+	$(call lint_slang,$(TOP),rtl/$*.f rtl/sim_models.f)
+	@echo "lint $*: passed"
+
+# Run every test in its own folder
+test: $(addprefix test-,$(TEST_NAMES))
+
+$(addprefix test-,$(TEST_NAMES)): test-%:
+	@test -f $(call test_dir,$*)/files.f || { echo "test $*: files.f is missing"; exit 1; }
+	@test -n "$(call test_top,$*)" || { echo "test $*: no tb_*.sv"; exit 1; }
+	@echo "test $*: running $(call test_top,$*) with seed $(SEED)"
+	@mkdir -p $(BUILD_DIR)/test/$*
+	cd $(BUILD_DIR)/test/$* && $(call sim_run,$(call test_top,$*),$(CURDIR)/$(call test_dir,$*)/files.f,$(SEED),$(RANDOM_START.$*)) 2>&1 | tee sim.log
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(BUILD_DIR)/test/$*/sim.log || { echo "test $*: no passing summary line"; exit 1; }
+	@echo "test $*: passed"
+
+# Synthesis reads the large build
+elab:
+	@test -f rtl/large.f || { echo "elab: rtl/large.f is missing"; exit 1; }
+	@echo "elab: large build, top $(TOP)"
+	$(call synth_lint,$(TOP),rtl/large.f,$(MACRO_MODELS))
+	@echo "elab: passed"
+
+# Murphi models, outside CI
+model: $(addprefix model-,$(notdir $(basename $(MODELS))))
+	@test -n "$(MODELS)" || { echo "model: no models in dv/murphi"; exit 1; }
+	@echo "model: $(words $(MODELS)) passed"
+
+$(addprefix model-,$(notdir $(basename $(MODELS)))): model-%:
+	@mkdir -p $(BUILD_DIR)/model/$*
+	@echo "model $*: generating the checker"
+	$(call model_gen,dv/murphi/$*.m,$(BUILD_DIR)/model/$*/$*.c)
+	$(call model_cc,$(BUILD_DIR)/model/$*/$*.c,$(BUILD_DIR)/model/$*/$*)
+	@echo "model $*: checking, limit $(MODEL_TIMEOUT) s"
+	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*/$* 2>&1 | tee $(BUILD_DIR)/model/$*/check.log
+	@echo "model $*: passed"
+
+mutants:
+	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
+	$(PYTHON) dv/mutants/run_mutants.py
+
+format:
+	$(call format_files,$(SV_FILES))
+
+format-check:
+	$(call format_check,$(SV_FILES))
+
+check-tools:
+	@for tool in $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
+	  echo "check-tools: found $$tool"; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,130 @@
+Design review
+=============
+
+The architecture was reviewed before design work by readers who took no part in
+it and had only the requirements and the architecture. They worked concrete
+cases through it and reported only faults they could show with a failing case.
+A second reading of the same kind followed. Every fault below was fixed in the
+architecture or the specification before the affected RTL was written, except
+where the table says otherwise.
+
+The last column names the test or run that covers the case. A name marked
+*(not yet in the suite)* is a test that the case needs and that does not exist
+yet. The known issues in ``README.rst`` list every such gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - Candidate ``t`` evaluated at the release of ``t+K``. A commit lowering
+       ``K`` from 4 to 1 needs two candidate frames at each of three releases, so
+       three frames of seeds are lost, and unit offsets depend on ``K``.
+     - High
+     - Candidate ``t`` is always evaluated at the release of ``t+4``, and ``K``
+       only masks the window. Every unit offset is constant.
+     - ``top-commit_burst`` *(not yet in the suite)*
+   * - 2
+     - A staging window of 8 frames gives a frame 16 read cycles, so 16 hits, or
+       16 tiles and 3 aux records, read one per cycle miss the release.
+     - Medium
+     - Staging window of 12 frames (24 cycles).
+     - ``unit-link_rx`` *(not yet in the suite)*
+   * - 3
+     - With ``ALIGN_DELAY`` 88 and a link two frames behind at two records per
+       frame, 158 records wait against 128 slots, and an overflow drop marked no
+       frame.
+     - High
+     - Link latency bounded so that at most 64 frames wait in the buffer. An
+       overflow drop marks its frame.
+     - ``unit-link_rx`` *(not yet in the suite)*
+   * - 4
+     - Frame index and ring reached back only 1,024 frames. At ``LATENCY`` 1,024
+       with a long window every event lost its window, and without a frame tag
+       the index returned newer frames as older ones.
+     - High
+     - Frame index of 2,048 entries with 16-bit frame tags, turnaround bounded,
+       data beyond the ring's reach flagged.
+     - ``top-latency_max`` *(not yet in the suite)*
+   * - 5
+     - With the stream stalled for 1,100 frames in mid-event, the writer laps the
+       ring and newer records with the same 10-bit time fields follow a header
+       that said "not truncated".
+     - High
+     - Every word is checked against the writer's position as it is read, and
+       the event ends with a trailer that holds the word count and flags.
+     - ``unit-readout`` *(not yet in the suite)*
+   * - 6
+     - After a reset in mid-traffic the trigger ring and frame index return words
+       and entries written before the reset.
+     - High
+     - Words exist only for frames released since reset, and index entries are
+       checked by frame tag and a reset-cleared count.
+     - ``top-reset_mid`` *(not yet in the suite)*
+   * - 7
+     - Energy-distance decided from the CORDIC radius fails a cluster exactly on
+       the boundary (R = 50 mm, F = 4, E = 100, threshold 300).
+     - High
+     - Decided in integers from the exact centroid. Pair unit not built in this
+       release.
+     - Not built
+   * - 8
+     - Buffered clusters carried values formed under the old energy-distance
+       factor, so a pair straddling a commit mixed two configurations.
+     - Medium
+     - A pair is judged entirely under its own frame's configuration. Pair unit
+       not built in this release.
+     - Not built
+   * - 9
+     - The threshold-table rebuild needs about 66 cycles against a commit lead of
+       64 cycles.
+     - Medium
+     - Commit lead of 48 frames (96 cycles).
+     - ``top-commit_burst`` *(not yet in the suite)*
+   * - 10
+     - After a reset of the block alone, its frame counter restarts at 0 while the
+       front ends run on. Every record then looks late or early for ever, and
+       trigger-word tags and L1 accepts disagree with the system's numbering.
+     - High
+     - Frame sync input. After reset the counter waits for the system frame
+       number, and link records are dropped and counted as unlocked until then.
+     - ``top-reset_mid`` *(not yet in the suite)*
+   * - 11
+     - An L1 accept held in the queue by about 65,536 frames of backpressure
+       matches a 16-bit frame tag of a newer frame and returns its records,
+       unflagged.
+     - High
+     - Every queued accept tracks whether its window is written and whether it
+       has left the index, frame by frame. An expired accept is sent as a flagged
+       event without records.
+     - ``unit-readout`` *(not yet in the suite)*
+   * - 12
+     - At full load (22 words per frame) a ring of 16,384 words holds 744 frames,
+       so at ``LATENCY`` 1,024 every event has lost its triggered frame.
+     - High
+     - Ring of 65,536 words, which covers the frame index at the worst-case load.
+     - ``top-latency_max`` *(not yet in the suite)*
+   * - 13
+     - Records are read from the link buffer in order and only for frames in the
+       12-frame staging window. Two consecutive frames of 16 hits on one link
+       leave the second frame's last ten hits late, so the buffer absorbs only
+       about 20 records of backlog.
+     - Medium
+     - Not fixed. Deeper staging costs about 1 Mbit of storage in the large
+       build. The limit is stated in the specification and listed as a known
+       issue.
+     - ``unit-link_rx`` *(not yet in the suite)*
+   * - 14
+     - A link about 200 frames behind is compared modulo 256 with the release
+       pointer, looks 56 frames early, and is merged into frames 256 later
+       without any flag.
+     - High
+     - Each link extends its frame numbers to 16 bits from its own sequence, a
+       record more than 128 frames behind unlocks the link, and only a sync
+       record relocks it.
+     - ``unit-link_rx`` *(not yet in the suite)*

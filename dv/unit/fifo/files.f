@@ -1,0 +1,5 @@
+-F ../../../rtl/sim_models.f
+../../../rtl/tct_ram_1r1w.sv
+../../../rtl/tct_fifo.sv
+fifo_checker.sv
+tb_tct_fifo.sv

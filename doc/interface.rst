@@ -939,7 +939,8 @@ copies. Writing 1 to ``COMMIT`` picks the commit frame ``C = R + 48`` and sets
 ``PENDING``. Every
 unit copies the shadow to its active configuration at the start of its own
 processing of frame ``C``, so every frame is processed entirely under one
-configuration. The link readers switch calibration at their first record of
+configuration. When a lowered ``ALIGN_DELAY`` skips frame ``C``, a unit switches
+at the first frame after ``C`` that it processes. The link readers switch calibration at their first record of
 frame ``C`` or later, or when frame ``C`` is released, whichever comes first.
 ``PENDING`` clears when frame ``C + 32`` is released, and the commit-done
 interrupt bit is set.

@@ -1,0 +1,364 @@
+// Readout unit
+
+module tct_readout
+  import tct_pkg::*;
+  import tct_readout_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Timebase
+    input logic   i_phase,
+    // verilator lint_off UNUSEDSIGNAL
+    // The counter is part of every unit's timebase ports. The readout follows releases alone.
+    input frame_t i_frame,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic   i_rel_valid,
+    input frame_t i_rel_frame,
+    input logic   i_synced,
+
+    // Cluster records
+    input logic                       i_cluster_valid,
+    input frame_t                     i_cluster_frame,
+    input logic                       i_cluster_top,
+    input logic    [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
+    input record_t [MAX_CLUSTERS-1:0] i_cluster_rec,
+
+    // Singles records
+    input logic                      i_single_valid,
+    input frame_t                    i_single_frame,
+    input logic                      i_single_top,
+    input logic    [NUM_SINGLES-1:0] i_single_fire,
+    input record_t [NUM_SINGLES-1:0] i_single_rec,
+
+    // L1 accepts
+    input  logic   i_l1a_valid,
+    input  frame_t i_l1a_frame,
+    output logic   o_busy,
+
+    // Event stream
+    output logic        o_axis_tvalid,
+    output logic [63:0] o_axis_tdata,
+    output logic        o_axis_tlast,
+    input  logic        i_axis_tready,
+
+    // Configuration
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the readout fields of the configuration are used here.
+    input cfg_t   i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic   i_commit_pending,
+    input frame_t i_commit_frame,
+
+    // Monitoring
+    input  logic                  i_mon_snapshot,
+    input  logic                  i_mon_clear,
+    input  logic [APB_ADDR_W-1:0] i_mon_addr,
+    output logic [APB_DATA_W-1:0] o_mon_rdata,
+
+    // Interrupt events
+    output logic o_drop_event,
+    output logic o_trunc_event
+);
+
+  localparam logic [WINDOW_W-1:0] BEFORE_RESET = WINDOW_W'(2);
+  localparam logic [WINDOW_W-1:0] AFTER_RESET = WINDOW_W'(2);
+  localparam logic [WORD_LIMIT_W-1:0] WORD_LIMIT_RESET = WORD_LIMIT_W'(4095);
+  localparam logic [APB_ADDR_W-1:0] EVENT_COUNT_ADDR = MON_READOUT_BASE;
+  localparam logic [APB_ADDR_W-1:0] DROP_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(4);
+  localparam logic [APB_ADDR_W-1:0] TRUNC_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(8);
+
+  // Gather to writer
+  logic                                            read_valid;
+  frame_t                                          read_frame;
+  logic                                            gather_valid;
+  frame_t                                          gather_frame;
+  logic                                            gather_present;
+  logic         [ FRAME_WORDS-1:0]                 gather_word_valid;
+  record_t      [ FRAME_WORDS-1:0]                 gather_word;
+
+  // Writer to ring
+  logic         [  RING_BANKS-1:0]                 bank_we;
+  logic         [  RING_BANKS-1:0][BANK_ROW_W-1:0] bank_row;
+  record_t      [  RING_BANKS-1:0]                 bank_wdata;
+  logic                                            index_we;
+  index_entry_t                                    index_wdata;
+  logic                                            step;
+  frame_t                                          step_frame;
+  logic                                            written_valid;
+  frame_t                                          written_frame;
+  pos_t                                            write_pos;
+
+  // Reader to ring
+  logic                                            word_re;
+  logic         [ RING_ADDR_W-1:0]                 word_addr;
+  record_t                                         word;
+  logic                                            index_re;
+  logic         [INDEX_ADDR_W-1:0]                 index_addr;
+  index_entry_t                                    index_entry;
+  logic                                            index_written;
+
+  // Queue and reader
+  logic                                            drop;
+  logic                                            head_valid;
+  logic                                            head_ready;
+  frame_t                                          head_frame;
+  logic                                            head_expired;
+  logic                                            pop;
+  logic                                            event_done;
+  logic                                            event_flagged;
+
+  // Active configuration
+  frame_t                                          commit_lag;
+  frame_t                                          staged_lag;
+  logic                                            cfg_capture;
+  logic                                            staged_valid_r;
+  frame_t                                          staged_frame_r;
+  cfg_readout_t                                    staged_cfg_r;
+  logic                                            cfg_switch;
+  logic                                            cfg_switched_r;
+  logic         [    WINDOW_W-1:0]                 before_r;
+  logic         [    WINDOW_W-1:0]                 after_r;
+  logic         [WORD_LIMIT_W-1:0]                 word_limit_r;
+
+  // Counters
+  logic         [   COUNTER_W-1:0]                 event_count_r;
+  logic         [   COUNTER_W-1:0]                 drop_count_r;
+  logic         [   COUNTER_W-1:0]                 trunc_count_r;
+  logic         [   COUNTER_W-1:0]                 event_snap_r;
+  logic         [   COUNTER_W-1:0]                 drop_snap_r;
+  logic         [   COUNTER_W-1:0]                 trunc_snap_r;
+  logic         [  APB_DATA_W-1:0]                 mon_rdata_r;
+  logic                                            drop_event_r;
+  logic                                            trunc_event_r;
+
+  // Write frame F at the release of F+30
+  assign read_valid = i_rel_valid;
+  assign read_frame = i_rel_frame - FRAME_W'(WORD_READY_FRAMES);
+
+  tct_readout_gather u_gather (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cluster_valid    (i_cluster_valid),
+      .i_cluster_frame    (i_cluster_frame),
+      .i_cluster_top      (i_cluster_top),
+      .i_cluster_rec_valid(i_cluster_rec_valid),
+      .i_cluster_rec      (i_cluster_rec),
+      .i_single_valid     (i_single_valid),
+      .i_single_frame     (i_single_frame),
+      .i_single_top       (i_single_top),
+      .i_single_fire      (i_single_fire),
+      .i_single_rec       (i_single_rec),
+      .i_read_valid       (read_valid),
+      .i_read_frame       (read_frame),
+      .o_frame_valid      (gather_valid),
+      .o_frame            (gather_frame),
+      .o_frame_present    (gather_present),
+      .o_word_valid       (gather_word_valid),
+      .o_word             (gather_word)
+  );
+
+  tct_readout_writer u_writer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_frame_valid  (gather_valid),
+      .i_frame        (gather_frame),
+      .i_frame_present(gather_present),
+      .i_word_valid   (gather_word_valid),
+      .i_word         (gather_word),
+      .o_bank_we      (bank_we),
+      .o_bank_row     (bank_row),
+      .o_bank_wdata   (bank_wdata),
+      .o_index_we     (index_we),
+      .o_index_wdata  (index_wdata),
+      .o_step         (step),
+      .o_step_frame   (step_frame),
+      .o_written_valid(written_valid),
+      .o_written_frame(written_frame),
+      .o_write_pos    (write_pos)
+  );
+
+  tct_readout_ring u_ring (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_bank_we      (bank_we),
+      .i_bank_row     (bank_row),
+      .i_bank_wdata   (bank_wdata),
+      .i_index_we     (index_we),
+      .i_index_wdata  (index_wdata),
+      .i_word_re      (word_re),
+      .i_word_addr    (word_addr),
+      .o_word         (word),
+      .i_index_re     (index_re),
+      .i_index_addr   (index_addr),
+      .o_index_entry  (index_entry),
+      .o_index_written(index_written)
+  );
+
+  // Take the shadow when the write of frame C starts, while the commit is still pending, and
+  // switch when frame C reaches the ring. Pending clears before the write completes.
+  assign commit_lag  = read_frame - i_commit_frame;
+  assign cfg_capture = read_valid && i_commit_pending && !staged_valid_r && !commit_lag[FRAME_W-1];
+  assign staged_lag  = step_frame - staged_frame_r;
+  assign cfg_switch  = step && staged_valid_r && !staged_lag[FRAME_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_valid_r <= 1'b0;
+    end else if (cfg_capture) begin
+      staged_valid_r <= 1'b1;
+    end else if (cfg_switch) begin
+      staged_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cfg_capture) begin
+      staged_frame_r <= read_frame;
+      staged_cfg_r   <= i_cfg.readout;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      before_r <= BEFORE_RESET;
+      after_r <= AFTER_RESET;
+      word_limit_r <= WORD_LIMIT_RESET;
+      cfg_switched_r <= 1'b0;
+    end else begin
+      cfg_switched_r <= cfg_switch;
+      if (cfg_switch) begin
+        before_r <= staged_cfg_r.before_frames;
+        after_r <= staged_cfg_r.after_frames;
+        word_limit_r <= staged_cfg_r.word_limit;
+      end
+    end
+  end
+
+  tct_readout_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_l1a_valid     (i_l1a_valid),
+      .i_l1a_frame     (i_l1a_frame),
+      .o_drop          (drop),
+      .o_busy          (o_busy),
+      .i_written_valid (written_valid),
+      .i_written_frame (written_frame),
+      .i_after         (after_r),
+      .i_after_switched(cfg_switched_r),
+      .o_head_valid    (head_valid),
+      .o_head_ready    (head_ready),
+      .o_head_frame    (head_frame),
+      .o_head_expired  (head_expired),
+      .i_pop           (pop)
+  );
+
+  tct_readout_reader u_reader (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_head_valid   (head_valid),
+      .i_head_ready   (head_ready),
+      .i_head_frame   (head_frame),
+      .i_head_expired (head_expired),
+      .o_pop          (pop),
+      .i_l1a_drop     (drop),
+      .i_written_valid(written_valid),
+      .i_written_frame(written_frame),
+      .i_write_pos    (write_pos),
+      .i_before       (before_r),
+      .i_after        (after_r),
+      .i_word_limit   (word_limit_r),
+      .o_word_re      (word_re),
+      .o_word_addr    (word_addr),
+      .i_word         (word),
+      .o_index_re     (index_re),
+      .o_index_addr   (index_addr),
+      .i_index_entry  (index_entry),
+      .i_index_written(index_written),
+      .o_axis_tvalid  (o_axis_tvalid),
+      .o_axis_tdata   (o_axis_tdata),
+      .o_axis_tlast   (o_axis_tlast),
+      .i_axis_tready  (i_axis_tready),
+      .o_event_done   (event_done),
+      .o_event_flagged(event_flagged)
+  );
+
+  // Count events, drops and flagged events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_count_r <= '0;
+      drop_count_r  <= '0;
+      trunc_count_r <= '0;
+      event_snap_r  <= '0;
+      drop_snap_r   <= '0;
+      trunc_snap_r  <= '0;
+    end else begin
+      event_count_r <= (i_mon_clear ? '0 : event_count_r) + COUNTER_W'(event_done);
+      drop_count_r <= (i_mon_clear ? '0 : drop_count_r) + COUNTER_W'(drop);
+      trunc_count_r <= (i_mon_clear ? '0 : trunc_count_r) + COUNTER_W'(event_done && event_flagged);
+      if (i_mon_snapshot) begin
+        event_snap_r <= event_count_r;
+        drop_snap_r  <= drop_count_r;
+        trunc_snap_r <= trunc_count_r;
+      end
+    end
+  end
+
+  // Read back the snapshots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_rdata_r <= '0;
+    end else begin
+      unique case (i_mon_addr)
+        EVENT_COUNT_ADDR: mon_rdata_r <= event_snap_r;
+        DROP_COUNT_ADDR: mon_rdata_r <= drop_snap_r;
+        TRUNC_COUNT_ADDR: mon_rdata_r <= trunc_snap_r;
+        default: mon_rdata_r <= '0;
+      endcase
+    end
+  end
+
+  // Interrupt events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_event_r  <= 1'b0;
+      trunc_event_r <= 1'b0;
+    end else begin
+      drop_event_r  <= drop;
+      trunc_event_r <= event_done && event_flagged;
+    end
+  end
+
+  assign o_mon_rdata   = mon_rdata_r;
+  assign o_drop_event  = drop_event_r;
+  assign o_trunc_event = trunc_event_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Releases come in phase 0 after sync
+  a_release_phase :
+  assert property (i_rel_valid |-> !i_phase && i_synced);
+
+  a_inputs_known :
+  assert property (!$isunknown(
+      {
+        i_rel_valid,
+        i_cluster_valid,
+        i_single_valid,
+        i_l1a_valid,
+        i_axis_tready,
+        i_mon_snapshot,
+        i_mon_clear
+      }
+  ));
+
+  // Shadow values hold while a commit is pending
+  a_cfg_stable :
+  assert property (i_commit_pending && $past(i_commit_pending) |-> $stable(i_cfg.readout));
+`endif
+
+endmodule

@@ -1,0 +1,498 @@
+// Readout event reader
+
+module tct_readout_reader
+  import tct_pkg::*;
+  import tct_readout_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Accept queue head
+    input  logic   i_head_valid,
+    input  logic   i_head_ready,
+    input  frame_t i_head_frame,
+    input  logic   i_head_expired,
+    output logic   o_pop,
+    input  logic   i_l1a_drop,
+
+    // Writer position
+    input logic   i_written_valid,
+    input frame_t i_written_frame,
+    input pos_t   i_write_pos,
+
+    // Active window
+    input logic [    WINDOW_W-1:0] i_before,
+    input logic [    WINDOW_W-1:0] i_after,
+    input logic [WORD_LIMIT_W-1:0] i_word_limit,
+
+    // Ring reads
+    output logic                            o_word_re,
+    output logic         [ RING_ADDR_W-1:0] o_word_addr,
+    input  record_t                         i_word,
+    output logic                            o_index_re,
+    output logic         [INDEX_ADDR_W-1:0] o_index_addr,
+    input  index_entry_t                    i_index_entry,
+    input  logic                            i_index_written,
+
+    // Event stream
+    output logic        o_axis_tvalid,
+    output logic [63:0] o_axis_tdata,
+    output logic        o_axis_tlast,
+    input  logic        i_axis_tready,
+
+    // Event sent, with its trailer
+    output logic o_event_done,
+    output logic o_event_flagged
+);
+
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int SPAN_DEPTH = 8;
+  localparam int SPAN_COUNT_W = $clog2(SPAN_DEPTH + 1);
+  localparam int SPAN_W = $bits(frame_span_t);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_BODY,
+    ST_MASK,
+    ST_TRAILER
+  } state_e;
+
+  typedef enum logic [1:0] {
+    ITEM_HEADER,
+    ITEM_RECORD,
+    ITEM_MASK,
+    ITEM_TRAILER
+  } item_e;
+
+  state_e                             state_r;
+  state_e                             state_nxt;
+
+  // Event, latched at the start of service
+  frame_t                             event_frame_r;
+  logic         [       WINDOW_W-1:0] event_before_r;
+  logic         [       WINDOW_W-1:0] event_after_r;
+  logic         [   WORD_LIMIT_W-1:0] event_limit_r;
+  logic                               event_dropped_r;
+  logic         [   WORD_COUNT_W-1:0] event_number_r;
+  logic                               event_expired_r;
+  logic                               event_lost_r;
+  logic                               event_trunc_r;
+  logic         [   WORD_LIMIT_W-1:0] records_r;
+  logic                               drop_pending_r;
+  logic                               start;
+  frame_t                             event_lag;
+  logic                               expire_now;
+
+  // Index scan
+  frame_t                             scan_frame_r;
+  logic         [WINDOW_FRAMES_W-1:0] scan_left_r;
+  logic                               scan_issue;
+  logic                               scan1_valid_r;
+  frame_t                             scan1_frame_r;
+  logic                               scan2_valid_r;
+  frame_t                             scan2_frame_r;
+  index_entry_t                       scan2_entry_r;
+  logic                               scan2_written_r;
+  logic                               scan2_available;
+  logic                               span_push;
+  frame_span_t                        span_push_data;
+  logic                               span_push_ready;
+  logic                               span_pop_valid;
+  logic                               span_pop;
+  logic         [         SPAN_W-1:0] span_pop_bits;
+  frame_span_t                        span_pop_data;
+  logic         [   SPAN_COUNT_W-1:0] span_count;
+  logic                               span_space;
+  logic                               scan_done;
+
+  // Word reads
+  logic                               current_valid_r;
+  pos_t                               current_pos_r;
+  logic         [  FRAME_COUNT_W-1:0] current_left_r;
+  pos_t                               distance;
+  logic                               intact;
+  logic                               limit_hit;
+  logic                               word_step;
+  logic                               word_read;
+  logic                               current_done;
+  logic                               body_done;
+
+  // Item pipeline
+  logic                               out_space;
+  logic                               item_valid;
+  item_e                              item_kind;
+  record_t                            item_word;
+  logic         [   MASK_INDEX_W-1:0] mask_index_r;
+  logic                               mask_last;
+  logic                               stage1_valid_r;
+  item_e                              stage1_kind_r;
+  record_t                            stage1_word_r;
+  logic         [   MASK_INDEX_W-1:0] stage1_mask_index_r;
+  logic                               stage2_valid_r;
+  item_e                              stage2_kind_r;
+  record_t                            stage2_word_r;
+  logic         [   MASK_INDEX_W-1:0] stage2_mask_index_r;
+  record_t                            mask_word;
+  record_t                            out_word;
+  logic                               out_push_ready;
+  logic         [    OUT_COUNT_W-1:0] out_count;
+  logic         [         RECORD_W:0] out_pop_data;
+  logic         [   WORD_COUNT_W-1:0] word_count;
+
+  // Room for every item in flight
+  assign out_space = (int'(out_count) + int'(stage1_valid_r) + int'(stage2_valid_r)) < OUT_DEPTH;
+  assign span_space = (int'(span_count) + int'(scan1_valid_r) + int'(scan2_valid_r)) < SPAN_DEPTH;
+
+  // Start an event once the head's window is written or gone
+  assign start = (state_r == ST_IDLE) && i_head_valid && i_head_ready && out_space;
+  assign o_pop = start;
+
+  // Expire the active accept before its lag can wrap
+  assign event_lag = i_written_frame - event_frame_r;
+  assign expire_now = i_written_valid && !event_lag[FRAME_W-1] &&
+      (event_lag >= FRAME_W'(EXPIRE_LAG));
+
+  // Scan the index one frame a cycle
+  assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && !event_expired_r && span_space;
+  assign o_index_re = scan_issue;
+  assign o_index_addr = scan_frame_r[INDEX_ADDR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan1_valid_r <= 1'b0;
+      scan2_valid_r <= 1'b0;
+    end else begin
+      scan1_valid_r <= scan_issue;
+      scan2_valid_r <= scan1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_issue) begin
+      scan1_frame_r <= scan_frame_r;
+    end
+    if (scan1_valid_r) begin
+      scan2_frame_r   <= scan1_frame_r;
+      scan2_entry_r   <= i_index_entry;
+      scan2_written_r <= i_index_written;
+    end
+  end
+
+  // A frame is available when its entry was written since reset and still holds its tag
+  assign scan2_available = scan2_written_r && (scan2_entry_r.frame == scan2_frame_r) &&
+      !event_expired_r;
+  assign span_push = scan2_valid_r && scan2_available && (scan2_entry_r.count != '0);
+  assign span_push_data = '{start: scan2_entry_r.start, count: scan2_entry_r.count};
+
+  tct_fifo #(
+      .DEPTH(SPAN_DEPTH),
+      .WIDTH(SPAN_W)
+  ) u_span_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(span_push),
+      .o_push_ready(span_push_ready),
+      .i_push_data (span_push_data),
+      .o_pop_valid (span_pop_valid),
+      .i_pop_ready (span_pop),
+      .o_pop_data  (span_pop_bits),
+      .o_count     (span_count)
+  );
+
+  assign span_pop_data = span_pop_bits;
+  assign scan_done = (scan_left_r == '0) && !scan1_valid_r && !scan2_valid_r;
+
+  // Check every word against the writer as it is read
+  assign distance = i_write_pos - current_pos_r;
+  assign intact = !event_expired_r && (distance != '0) && (distance <= pos_t'(RING_WORDS));
+  assign limit_hit = records_r == event_limit_r;
+  assign word_step = (state_r == ST_BODY) && current_valid_r && (limit_hit || out_space);
+  assign word_read = word_step && !limit_hit && intact;
+  assign current_done = word_step && (limit_hit || (current_left_r == FRAME_COUNT_W'(1)));
+  assign span_pop = span_pop_valid && (!current_valid_r || current_done);
+  assign body_done = scan_done && (span_count == '0) && !current_valid_r;
+
+  assign o_word_re = word_read;
+  assign o_word_addr = current_pos_r[RING_ADDR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_valid_r <= 1'b0;
+    end else if (span_pop) begin
+      current_valid_r <= 1'b1;
+    end else if (current_done) begin
+      current_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (span_pop) begin
+      current_pos_r  <= span_pop_data.start;
+      current_left_r <= span_pop_data.count;
+    end else if (word_step) begin
+      current_pos_r  <= current_pos_r + 1'b1;
+      current_left_r <= current_left_r - 1'b1;
+    end
+  end
+
+  // Sequence the event
+  assign mask_last = mask_index_r == MASK_INDEX_W'(MASK_WORDS - 1);
+
+  always_comb begin
+    state_nxt  = state_r;
+    item_valid = 1'b0;
+    item_kind  = ITEM_HEADER;
+    item_word  = '0;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (start) begin
+          state_nxt = ST_BODY;
+          item_valid = 1'b1;
+          item_word[63:55] = TYPE_HEADER;
+          item_word[54] = drop_pending_r;
+          item_word[47:32] = event_number_r;
+          item_word[31:16] = i_head_frame;
+          item_word[15:8] = 8'(i_before);
+          item_word[7:0] = 8'(i_after);
+        end
+      end
+      ST_BODY: begin
+        item_valid = word_read;
+        item_kind  = ITEM_RECORD;
+        if (body_done) begin
+          state_nxt = ST_MASK;
+        end
+      end
+      ST_MASK: begin
+        item_valid = out_space;
+        item_kind  = ITEM_MASK;
+        if (out_space && mask_last) begin
+          state_nxt = ST_TRAILER;
+        end
+      end
+      ST_TRAILER: begin
+        item_valid = out_space;
+        item_kind = ITEM_TRAILER;
+        item_word[63:55] = TYPE_TRAILER;
+        item_word[54] = event_trunc_r;
+        item_word[53] = event_lost_r;
+        item_word[52] = event_dropped_r;
+        item_word[31:16] = event_frame_r;
+        item_word[15:0] = word_count;
+        if (out_space) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  assign word_count = WORD_COUNT_W'(records_r) + WORD_COUNT_W'(MASK_WORDS + 2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      event_number_r <= '0;
+      event_expired_r <= 1'b0;
+      event_lost_r <= 1'b0;
+      event_trunc_r <= 1'b0;
+      records_r <= '0;
+      drop_pending_r <= 1'b0;
+      scan_left_r <= '0;
+      mask_index_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      drop_pending_r <= (drop_pending_r && !start) || i_l1a_drop;
+
+      if (start) begin
+        event_expired_r <= i_head_expired;
+        event_lost_r <= i_head_expired;
+        event_trunc_r <= 1'b0;
+        records_r <= '0;
+      end else begin
+        event_expired_r <= event_expired_r || expire_now;
+        if ((scan2_valid_r && !scan2_available) || (word_step && !limit_hit && !intact) ||
+            (event_expired_r && (scan_left_r != '0))) begin
+          event_lost_r <= 1'b1;
+        end
+        if (word_step && limit_hit) begin
+          event_trunc_r <= 1'b1;
+        end
+        if (word_read) begin
+          records_r <= records_r + 1'b1;
+        end
+      end
+
+      if (start) begin
+        event_number_r <= event_number_r + 1'b1;
+        scan_left_r <= i_head_expired ? '0 :
+            WINDOW_FRAMES_W'(i_before) + WINDOW_FRAMES_W'(i_after) + 1'b1;
+      end else if (scan_issue) begin
+        scan_left_r <= scan_left_r - 1'b1;
+      end else if (event_expired_r) begin
+        scan_left_r <= '0;
+      end
+
+      if (state_r != ST_MASK || (out_space && mask_last)) begin
+        mask_index_r <= '0;
+      end else if (out_space) begin
+        mask_index_r <= mask_index_r + 1'b1;
+      end
+    end
+  end
+
+  // Event state
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      event_frame_r <= i_head_frame;
+      event_before_r <= i_before;
+      event_after_r <= i_after;
+      event_limit_r <= i_word_limit;
+      event_dropped_r <= drop_pending_r;
+      scan_frame_r <= i_head_frame - FRAME_W'(i_before);
+    end else begin
+      if (scan_issue) begin
+        scan_frame_r <= scan_frame_r + 1'b1;
+      end
+    end
+  end
+
+  // Item pipeline, matching the two-cycle ring read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage1_valid_r <= 1'b0;
+      stage2_valid_r <= 1'b0;
+    end else begin
+      stage1_valid_r <= item_valid;
+      stage2_valid_r <= stage1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (item_valid) begin
+      stage1_kind_r <= item_kind;
+      stage1_word_r <= item_word;
+      stage1_mask_index_r <= mask_index_r;
+    end
+    if (stage1_valid_r) begin
+      stage2_kind_r <= stage1_kind_r;
+      stage2_word_r <= stage1_word_r;
+      stage2_mask_index_r <= stage1_mask_index_r;
+    end
+  end
+
+  // Channel mask of the cluster records sent
+  tct_readout_mask u_mask (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(stage2_valid_r && (stage2_kind_r == ITEM_HEADER)),
+      .i_cluster_valid(stage2_valid_r && (stage2_kind_r == ITEM_RECORD) &&
+                       (i_word[63:55] == TYPE_CLUSTER)),
+      .i_yfield(i_word[41:38]),
+      .i_xfield(i_word[37:32]),
+      .i_word_index(stage2_mask_index_r),
+      .o_word(mask_word)
+  );
+
+  always_comb begin
+    unique case (stage2_kind_r)
+      ITEM_RECORD: out_word = i_word;
+      ITEM_MASK: out_word = mask_word;
+      default: out_word = stage2_word_r;
+    endcase
+  end
+
+  // Output buffer, which holds the stream stable under backpressure
+  tct_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(RECORD_W + 1)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(stage2_valid_r),
+      .o_push_ready(out_push_ready),
+      .i_push_data ({stage2_kind_r == ITEM_TRAILER, out_word}),
+      .o_pop_valid (o_axis_tvalid),
+      .i_pop_ready (i_axis_tready),
+      .o_pop_data  (out_pop_data),
+      .o_count     (out_count)
+  );
+
+  assign o_axis_tdata = out_pop_data[RECORD_W-1:0];
+  assign o_axis_tlast = out_pop_data[RECORD_W];
+  assign o_event_done = (state_r == ST_TRAILER) && out_space;
+  assign o_event_flagged = event_trunc_r || event_lost_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Stream held stable under backpressure
+  a_stream_stable :
+  assert property (o_axis_tvalid && !i_axis_tready |=> o_axis_tvalid && $stable(
+      o_axis_tdata
+  ) && $stable(
+      o_axis_tlast
+  ));
+
+  a_out_room :
+  assert property (stage2_valid_r |-> out_push_ready);
+
+  a_span_room :
+  assert property (span_push |-> span_push_ready);
+
+  // No word is read once the writer has passed it
+  a_word_intact :
+  assert property (word_read |-> (i_write_pos - current_pos_r) <= pos_t'(RING_WORDS) &&
+      (i_write_pos != current_pos_r));
+
+  a_word_in_frame :
+  assert property (word_step |-> current_left_r != '0);
+
+  // Every record sent lies in the window, in ring order
+  logic   record_has_frame;
+  frame_t record_frame;
+  frame_t window_first;
+  frame_t record_offset;
+  frame_t last_record_frame_r;
+  frame_t record_step;
+  logic   record_seen_r;
+
+  assign window_first = event_frame_r - FRAME_W'(event_before_r);
+  assign record_has_frame = (i_word[63:55] == TYPE_CLUSTER) || (i_word[63:55] == TYPE_SINGLE);
+  assign record_frame = (i_word[63:55] == TYPE_CLUSTER) ? i_word[29:14] : i_word[15:0];
+  assign record_offset = record_frame - window_first;
+  assign record_step = record_frame - last_record_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      record_seen_r <= 1'b0;
+    end else if (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame) begin
+      record_seen_r <= 1'b1;
+      last_record_frame_r <= record_frame;
+    end
+  end
+
+  a_record_in_window :
+  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
+      |-> record_offset <= FRAME_W'(event_before_r) + FRAME_W'(event_after_r));
+
+  a_records_in_order :
+  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
+      && record_seen_r |-> !record_step[FRAME_W-1]);
+
+  // Events leave in order, with one header and one trailer each
+  a_trailer_last :
+  assert property (o_axis_tvalid && o_axis_tlast |-> o_axis_tdata[63:55] == TYPE_TRAILER);
+
+  a_records_within_limit :
+  assert property (records_r <= event_limit_r || state_r == ST_IDLE);
+
+  a_header_sequence :
+  assert property (start |=> event_number_r == $past(event_number_r) + 1'b1);
+`endif
+
+endmodule

@@ -1,0 +1,285 @@
+// Link reception and alignment
+
+module tct_link_rx
+  import tct_pkg::*;
+#(
+    localparam int TABLE_ADDR_W = 11
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic    [   NUM_LINKS-1:0]            i_link_valid,
+    input  logic    [   NUM_LINKS-1:0][     31:0] i_link_data,
+    // Phase and counter are not needed, because the release pulse carries the timing
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                  i_phase,
+    input  frame_t                                i_frame,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                  i_synced,
+    input  logic                                  i_rel_valid,
+    input  frame_t                                i_rel_frame,
+    input  frame_t                                i_rel_next,
+    // Only the sample count is used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                                  i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                  i_commit_pending,
+    input  frame_t                                i_commit_frame,
+    input  logic                                  i_tbl_we,
+    input  logic    [TABLE_ADDR_W-1:0]            i_tbl_addr,
+    input  logic    [  APB_DATA_W-1:0]            i_tbl_wdata,
+    input  logic    [TABLE_ADDR_W-1:0]            i_tbl_raddr,
+    output logic    [  APB_DATA_W-1:0]            o_tbl_rdata,
+    input  logic                                  i_mon_snapshot,
+    input  logic                                  i_mon_clear,
+    input  logic    [  APB_ADDR_W-1:0]            i_mon_addr,
+    output logic                                  o_rel_valid,
+    output frame_t                                o_rel_frame,
+    output energy_t [   NUM_XTALS-1:0]            o_rel_energy,
+    output energy_t [   NUM_TILES-1:0]            o_rel_tile,
+    output logic    [     NUM_AUX-1:0][RAW_W-1:0] o_rel_aux,
+    output logic    [   NUM_LINKS-1:0]            o_rel_link_err,
+    output logic                                  o_rel_err,
+    output logic    [   NUM_LINKS-1:0]            o_link_locked,
+    output logic    [  APB_DATA_W-1:0]            o_mon_rdata
+);
+
+  localparam int LANE_W = TABLE_ADDR_W - CH_W;
+
+  // Slots are indexed by the low frame bits. Sixteen slots cover the 12-frame window and keep the
+  // mapping continuous across the wrap of the 16-bit frame number.
+  localparam int SLOT_COUNT = 16;
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+
+  localparam logic [APB_ADDR_W-1:0] MON_ALIGN_ERROR = MON_TIMEBASE_BASE + APB_ADDR_W'(8);
+  localparam int MON_LINK_W = 7;
+  localparam int MON_COUNTER_LSB = 2;
+  localparam int MON_LINK_LSB = 5;
+
+  frame_t                                               open_frame;
+  frame_t                                               previous_next_r;
+  frame_t                                               clear_span;
+  logic    [SLOT_COUNT-1:0]                             clear_run;
+  logic    [SLOT_COUNT-1:0]                             clear_mask;
+  logic    [SLOT_COUNT-1:0]                             clear_slots_r;
+
+  logic    [ NUM_LINKS-1:0][ APB_DATA_W-1:0]            lane_tbl_rdata;
+  logic    [ NUM_LINKS-1:0][  COUNTER_W-1:0]            lane_mon_rdata;
+  energy_t [ NUM_LINKS-1:0][CH_PER_LINK-1:0]            lane_energy;
+  logic    [ NUM_LINKS-1:0]                             lane_err;
+  logic    [ NUM_LINKS-1:0]                             lane_release_err;
+  logic    [ NUM_LINKS-1:0][    NUM_AUX-1:0][RAW_W-1:0] lane_aux;
+
+  logic    [    LANE_W-1:0]                             tbl_lane;
+  logic    [    LANE_W-1:0]                             tbl_read_lane;
+  logic    [APB_DATA_W-1:0]                             tbl_rdata_r;
+
+  logic    [   NUM_AUX-1:0][      RAW_W-1:0]            aux_max;
+  logic    [   NUM_AUX-1:0][      RAW_W-1:0]            rel_aux_r;
+  logic                                                 rel_valid_r;
+  frame_t                                               rel_frame_r;
+  logic                                                 rel_err_r;
+
+  logic    [ COUNTER_W-1:0]                             align_count_r;
+  logic    [ COUNTER_W-1:0]                             align_snap_r;
+  logic    [MON_LINK_W-1:0]                             mon_link;
+  logic    [           2:0]                             mon_select;
+  logic                                                 mon_link_hit;
+  logic    [APB_DATA_W-1:0]                             mon_rdata_r;
+  logic    [APB_DATA_W-1:0]                             mon_rdata_nxt;
+
+  // Oldest frame still open after this cycle, so a record for frame R in its release cycle is late
+  assign open_frame = i_rel_next + FRAME_W'(i_rel_valid);
+
+  // Clear the released slot and any slot passed by a lowered delay, one cycle after the release
+  assign clear_span = i_rel_frame - previous_next_r;
+
+  always_comb begin
+    for (int offset = 0; offset < SLOT_COUNT; offset++) begin
+      clear_run[offset] = clear_span >= FRAME_W'(offset);
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      clear_mask[slot] = clear_run[SLOT_W'(slot)-previous_next_r[SLOT_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      previous_next_r <= '0;
+      clear_slots_r   <= '0;
+    end else begin
+      previous_next_r <= i_rel_next;
+      clear_slots_r   <= i_rel_valid ? clear_mask : '0;
+    end
+  end
+
+  // Decode the table bus
+  assign tbl_lane = i_tbl_addr[TABLE_ADDR_W-1:CH_W];
+  assign tbl_read_lane = i_tbl_raddr[TABLE_ADDR_W-1:CH_W];
+
+  // Build one lane per link
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_lane
+    tct_link_lane #(
+        .HODO      (link >= NUM_XLINKS),
+        .SLOT_COUNT(SLOT_COUNT)
+    ) u_lane (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_link_valid    (i_link_valid[link]),
+        .i_link_data     (i_link_data[link]),
+        .i_synced        (i_synced),
+        .i_open_frame    (open_frame),
+        .i_rel_valid     (i_rel_valid),
+        .i_rel_frame     (i_rel_frame),
+        .i_clear_slots   (clear_slots_r),
+        .i_nsamples      (i_cfg.cluster.nsamples),
+        .i_commit_pending(i_commit_pending),
+        .i_commit_frame  (i_commit_frame),
+        .i_tbl_we        (i_tbl_we && (tbl_lane == LANE_W'(link))),
+        .i_tbl_index     (i_tbl_addr[CH_W-1:0]),
+        .i_tbl_wdata     (i_tbl_wdata),
+        .i_tbl_rindex    (i_tbl_raddr[CH_W-1:0]),
+        .o_tbl_rdata     (lane_tbl_rdata[link]),
+        .i_mon_snapshot  (i_mon_snapshot),
+        .i_mon_clear     (i_mon_clear),
+        .i_mon_select    (mon_select),
+        .o_mon_rdata     (lane_mon_rdata[link]),
+        .o_locked        (o_link_locked[link]),
+        .o_rel_energy    (lane_energy[link]),
+        .o_rel_err       (lane_err[link]),
+        .o_release_err   (lane_release_err[link]),
+        .o_release_aux   (lane_aux[link])
+    );
+  end
+
+  // Map crystal energies in index order
+  for (genvar link = 0; link < NUM_XLINKS; link++) begin : g_xtal
+    assign o_rel_energy[link*CH_PER_LINK+:CH_PER_LINK] = lane_energy[link];
+  end
+
+  // Map tiles, without the unused channels of the last hodoscope link
+  for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile
+    assign o_rel_tile[tile] = lane_energy[NUM_XLINKS+tile/CH_PER_LINK][tile%CH_PER_LINK];
+  end
+
+  // Take the largest aux value over the hodoscope links
+  always_comb begin
+    aux_max = '0;
+    for (int link = NUM_XLINKS; link < NUM_LINKS; link++) begin
+      for (int line = 0; line < NUM_AUX; line++) begin
+        if (lane_aux[link][line] > aux_max[line]) begin
+          aux_max[line] = lane_aux[link][line];
+        end
+      end
+    end
+  end
+
+  // Register the released frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+      rel_frame_r <= '0;
+      rel_err_r   <= 1'b0;
+      rel_aux_r   <= '0;
+    end else begin
+      rel_valid_r <= i_rel_valid;
+      if (i_rel_valid) begin
+        rel_frame_r <= i_rel_frame;
+        rel_err_r   <= |lane_release_err;
+        rel_aux_r   <= aux_max;
+      end
+    end
+  end
+
+  // Read the shadow table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_rdata_r <= '0;
+    end else begin
+      tbl_rdata_r <= '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (tbl_read_lane == LANE_W'(link)) begin
+          tbl_rdata_r <= lane_tbl_rdata[link];
+        end
+      end
+    end
+  end
+
+  // Count frames released with an alignment error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_count_r <= '0;
+      align_snap_r  <= '0;
+    end else begin
+      align_count_r <= (i_mon_clear ? '0 : align_count_r) + COUNTER_W'(rel_valid_r && rel_err_r);
+      if (i_mon_snapshot) begin
+        align_snap_r <= align_count_r;
+      end
+    end
+  end
+
+  // Read the monitor snapshot
+  assign mon_link = i_mon_addr[MON_LINK_LSB+:MON_LINK_W];
+  assign mon_select = i_mon_addr[MON_COUNTER_LSB+:3];
+  assign mon_link_hit = (i_mon_addr[APB_ADDR_W-1:MON_LINK_LSB+MON_LINK_W]
+      == MON_LINK_BASE[APB_ADDR_W-1:MON_LINK_LSB+MON_LINK_W])
+      && (i_mon_addr[MON_COUNTER_LSB-1:0] == '0);
+
+  always_comb begin
+    mon_rdata_nxt = '0;
+    if (i_mon_addr == MON_ALIGN_ERROR) begin
+      mon_rdata_nxt = align_snap_r;
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (mon_link_hit && (mon_link == MON_LINK_W'(link))) begin
+        mon_rdata_nxt = lane_mon_rdata[link];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_rdata_r <= '0;
+    end else begin
+      mon_rdata_r <= mon_rdata_nxt;
+    end
+  end
+
+  // Drive the outputs
+  assign o_rel_valid = rel_valid_r;
+  assign o_rel_frame = rel_frame_r;
+  assign o_rel_aux = rel_aux_r;
+  assign o_rel_link_err = lane_err;
+  assign o_rel_err = rel_err_r;
+  assign o_tbl_rdata = tbl_rdata_r;
+  assign o_mon_rdata = mon_rdata_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // The frame error is the OR of the link errors
+  a_rel_err_or :
+  assert property (rel_valid_r |-> rel_err_r == |lane_err);
+
+  // The released slot is among the cleared ones
+  a_clear_release :
+  assert property (i_rel_valid |=> clear_slots_r[$past(i_rel_frame[SLOT_W-1:0])]);
+
+  // R only moves at a release or at the sync
+  a_next_moves :
+  assert property (i_rel_next != previous_next_r && $past(
+      i_synced
+  ) |-> $past(
+      i_rel_valid
+  ) || i_rel_valid);
+
+  a_release_known :
+  assert property (!$isunknown({i_rel_valid, i_synced, i_tbl_we}));
+`endif
+
+endmodule

@@ -308,7 +308,10 @@ module tct_compact
   assert property (!o_valid |-> o_cluster_valid == '0 && !o_overflow);
 
   a_latency :
-  assert property (o_valid == $past(i_valid, STAGES));
+  assert property (i_valid |-> ##STAGES o_valid);
+
+  a_latency_idle :
+  assert property (!i_valid |-> ##STAGES !o_valid);
 `endif
 
 endmodule

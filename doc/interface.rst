@@ -282,10 +282,10 @@ sync record and counts it as ``UNLOCKED``. Until the block has taken its frame
 sync, every record, sync records included, is dropped and counted as
 ``UNLOCKED``. A sync record for frame ``N`` locks the link, and ``N`` is then the
 next frame expected. A sync record on a locked link that announces a frame other
-than the next expected one is counted as ``PROTOCOL`` and relocks the link at
-``N``.
+than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``.
 
-On a locked link let ``cur`` be the frame of the last record taken in sequence.
+On a locked link let ``cur`` be the frame of the last record that was not a
+duplicate, whatever happened to it afterwards.
 A record with 8-bit frame ``f`` has the signed step ``d = f - cur`` modulo 256,
 in the range -128 to 127, and the extended frame ``cur + d``. A record with
 ``d < 0``, or with ``d = 0`` after the last record of ``cur``, is a duplicate.
@@ -324,17 +324,21 @@ record is calibrated and stored in the staging slot of its frame.
    * - Record arriving at a full buffer
      - Dropped, frames marked
      - ``OVERFLOW``
-   * - Frame released with no record from the link
+   * - Frame released with no record of it read from the link buffer
      - Frame marked
      - ``MISSING``
    * - Frame released with records but without its last record
      - Frame marked
      - ``INCOMPLETE``
 
-A record that is dropped for any reason other than being late, unlocked or
-beyond the buffer still closes its frame when it carries ``LAST``. Overflow marks
+The checks on arrival (unlocked, duplicate by step, late, 128 or more above
+``R``, full buffer) drop a record before it enters the buffer. Every other record
+enters the buffer and takes a place in it, and the remaining checks are made when
+it is read. A record dropped there (reserved kind, aux on a crystal link, aux
+channel above 2, empty without ``LAST``, switched-off channel, second hit or aux)
+still closes its frame when it carries ``LAST``. Overflow marks
 a range of frames. The range opens at the frame of the first record dropped at a
-full buffer, grows to the frame of every later dropped record, and closes once
+full buffer, grows to the frame of every later record dropped at a full buffer, and closes once
 its last frame has been released. Every frame in the range is marked for the
 link.
 
@@ -395,7 +399,9 @@ A calibration table entry is 32 bits.
      - Unsigned, 12 integer and 4 fractional bits
 
 Entry ``16*link + channel`` belongs to channel ``channel`` of link ``link``. Only
-the enable bits are reset. Software must write every entry it switches on.
+the enable bits are reset. Software must write every entry it switches on. The
+reset configuration has every channel switched off, so no hit is stored before
+the first commit after the frame sync.
 
 Clusters
 --------
@@ -613,12 +619,17 @@ Readout
 
 The record ring holds ``RING_WORDS`` words and the frame index the start of each
 of the last ``INDEX_FRAMES`` frames written. The records of frame ``F`` are
-written when frame ``F + 30`` is released.
+written a fixed few cycles after frame ``F + 30`` is released. Frames that were
+never released are never written, and a window frame that was never written is
+not available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a
+commit with the write of frame ``C``, and an accept uses the values in force when
+its event starts.
 
 An L1 accept for frame ``F`` enters a queue of ``L1A_DEPTH`` entries. An accept
 that finds the queue full is dropped and counted, and the next event sent carries
-the ``L1A_DROPPED`` flag. ``o_busy`` is asserted while the queue holds
-``L1A_DEPTH - 4`` or more entries (1 or more in the formal build). Accepts are
+the ``L1A_DROPPED`` flag. ``o_busy`` is asserted while ``L1A_DEPTH - 4`` or more
+accepts wait in the queue (1 or more in the formal build). The accept whose event
+is being sent no longer counts. Accepts are
 served in arrival order, each once the records of frame ``F + AFTER`` have been
 written. An accept must arrive no later than counter frame
 ``F + LATENCY + 512``.
@@ -919,7 +930,10 @@ word, [6] L1 accept dropped, [7] event truncated. ``o_irq`` is the OR of
 APB transfers
 ~~~~~~~~~~~~~
 
-Every transfer completes in its access phase, without wait states. A transfer
+Every transfer completes in its access phase, without wait states. A read
+returns the value that the register or counter held in the setup cycle. A write
+takes effect at the end of the access cycle, and its checks use the state of that
+cycle. A transfer
 completes with ``PSLVERR`` and changes nothing in these cases:
 
 - an access to an address not in the map, or not word-aligned,
@@ -947,7 +961,8 @@ interrupt bit is set.
 
 ``ALIGN_DELAY`` and ``LATENCY`` are run constants. A commit request while
 ``CTRL.TRIG_OUT_EN`` is 1, whose shadow value of either differs from its active
-value, is refused. ``REFUSED`` and the commit-refused interrupt bit are set, and
+value, is refused. A commit request before the block has taken its frame sync is
+refused too. ``REFUSED`` and the commit-refused interrupt bit are set, and
 nothing changes. A new ``ALIGN_DELAY`` takes effect from the release after
 frame ``C``, and a new ``LATENCY`` for the words of frames ``C`` and later.
 

@@ -4,6 +4,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -ec
 
 include tools/tools.mk
+include dv/tb/top.mk
 
 TOP := tct_top
 BUILDS := large small formal

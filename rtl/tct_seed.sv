@@ -112,6 +112,8 @@ module tct_seed
   end
 
   // Capture the evaluation of candidate frame t
+  // Only a released candidate frame is evaluated, so frames before the first release and frames
+  // skipped by a lower ALIGN_DELAY produce no output at all.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eval_top_r <= 1'b0;
@@ -122,7 +124,7 @@ module tct_seed
       eval_mask_r <= '0;
       eval_cand_r <= '0;
     end else begin
-      eval_top_r <= i_rel_valid;
+      eval_top_r <= i_rel_valid && (|cand_nxt);
       eval_bottom_r <= eval_top_r;
       if (i_rel_valid) begin
         eval_frame_r <= candidate_frame;

@@ -1,15 +1,14 @@
 # Top-level tests, one scenario file each
 
-BUILD ?= large
 BUILD_DIR ?= build
 PYTHON ?= python3
 
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 TOP_TB := tb_top
 TOP_DUT := tct_top
-TOP_LISTS = rtl/$(BUILD).f rtl/sim_models.f dv/tb/files.f
 
 top_dir = $(BUILD_DIR)/test/top-$(1)
+top_build = $(shell $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1])).get("build", "small"))' dv/tests/cases/$(1).json)
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -17,16 +16,17 @@ test-top: $(addprefix test-top-,$(TOP_TESTS))
 
 # Generate the stimulus, run the model, then simulate from a random start state
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
-	@for list in $(TOP_LISTS); do \
+	@build=$(call top_build,$*); \
+	for list in rtl/$$build.f rtl/sim_models.f dv/tb/files.f; do \
 	  test -f $$list || { echo "test top-$*: $$list is missing"; exit 1; }; \
 	done
 	@rm -rf $(call top_dir,$*)
 	@mkdir -p $(call top_dir,$*)
-	@echo "test top-$*: generating stimulus for the $(BUILD) build"
-	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.json --build $(BUILD) --out $(call top_dir,$*)
+	@echo "test top-$*: generating stimulus for the $(call top_build,$*) build"
+	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.json --build $(call top_build,$*) --out $(call top_dir,$*)
 	@echo "test top-$*: running the model"
-	$(PYTHON) dv/model/tct_model.py --build $(BUILD) --dir $(call top_dir,$*)
-	@printf -- '-F $(CURDIR)/%s\n' $(TOP_LISTS) > $(call top_dir,$*)/sim.f
+	$(PYTHON) dv/model/tct_model.py --build $(call top_build,$*) --dir $(call top_dir,$*)
+	@printf -- '-F $(CURDIR)/%s\n' rtl/$(call top_build,$*).f rtl/sim_models.f dv/tb/files.f > $(call top_dir,$*)/sim.f
 	@seed=$$(awk '$$1 == "SEED" { print $$2 }' $(call top_dir,$*)/params.txt); \
 	test -n "$$seed" || { echo "test top-$*: params.txt gives no SEED"; exit 1; }; \
 	echo "test top-$*: simulating with seed $$seed"; \

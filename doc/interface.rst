@@ -525,7 +525,13 @@ word leaves in phase 0 of counter frame ``F + LATENCY``. Otherwise it leaves in
 phase 1 of counter frame ``F + ALIGN_DELAY + 31`` with ``o_trig_late`` set, and
 is counted as late. With ``ALIGN_DELAY`` at most 88 and ``LATENCY`` at least 128,
 no word is late. ``LATENCY`` takes 16 to 1,024, and values below 128 are for
-tests.
+tests. Late words are counted when they leave.
+
+A commit that changes ``LATENCY`` applies the new value to the words of frames
+``C`` and later. One word can leave per frame, so when the value is lowered, the
+words of frames before ``C`` that are due at or after counter frame
+``C + LATENCY`` are dropped and not counted. When it is raised, no on-time word
+leaves in the counter frames between.
 
 A word leaves only while ``CTRL.TRIG_OUT_EN`` is 1 in that cycle. Every released
 frame has a word, and frames before the first released frame have none. Two

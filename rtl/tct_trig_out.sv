@@ -121,6 +121,7 @@ module tct_trig_out
   logic                         ring_written_r    [TRIG_RING_FRAMES];
   logic      [   LATENCY_W-1:0] read_latency;
   logic      [   LATENCY_W-1:0] read_latency_prev;
+  logic                         read_pending;
   frame_t                       read_first_frame;
   frame_t                       read_new;
   frame_t                       read_old;
@@ -251,7 +252,7 @@ module tct_trig_out
       prescale_r      <= i_cfg.trig.prescale;
       latency_r       <= i_cfg.run.latency;
       latency_prev_r  <= latency_r;
-      latency_frame_r <= ptr_r;
+      latency_frame_r <= i_commit_frame;
     end
   end
 
@@ -330,11 +331,13 @@ module tct_trig_out
     end
   end
 
-  // Pick the frame due in the next phase 0, under the latency of its own frame. A switch in this
-  // cycle already counts, because the commit frame can be read in its own finalize cycle.
-  assign read_latency = switch_armed_r ? i_cfg.run.latency : latency_r;
-  assign read_latency_prev = switch_armed_r ? latency_r : latency_prev_r;
-  assign read_first_frame = switch_armed_r ? ptr_r : latency_frame_r;
+  // Pick the frame due in the next phase 0, under the latency of its own frame. The pending
+  // latency already counts before the switch, so that a lowered latency takes over at counter
+  // frame C + LATENCY whatever the finalize timing.
+  assign read_pending = i_commit_pending && !switched_r;
+  assign read_latency = read_pending ? i_cfg.run.latency : latency_r;
+  assign read_latency_prev = read_pending ? latency_r : latency_prev_r;
+  assign read_first_frame = read_pending ? i_commit_frame : latency_frame_r;
   assign read_new = i_frame + FRAME_W'(1) - FRAME_W'(read_latency);
   assign read_old = i_frame + FRAME_W'(1) - FRAME_W'(read_latency_prev);
   assign read_is_new = frame_reached(read_new, read_first_frame);
@@ -415,7 +418,7 @@ module tct_trig_out
   // The word follows the enable of its own cycle
   assign o_trig_valid = out_valid_r && i_out_enable;
   assign o_trig_late  = out_late_r;
-  assign o_late_event = out_valid_r && out_late_r;
+  assign o_late_event = o_trig_valid && out_late_r;
 
   // Scalers
   always_comb begin

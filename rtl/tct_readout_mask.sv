@@ -90,9 +90,6 @@ module tct_readout_mask
   a_seed_in_array :
   assert property (i_cluster_valid |-> (int'(seed_col) < COLS) && (i_xfield != 0));
 
-  a_word_index :
-  assert property (int'(i_word_index) < MASK_WORDS);
-
   // Bits beyond the last crystal stay clear
   if (MASK_BITS > NUM_XTALS) begin : g_pad_check
     a_pad_clear :

@@ -430,6 +430,11 @@ module tct_readout_reader
 
   default disable iff (!i_rst_n);
 
+  // Mask words stay within the mask
+  a_mask_index :
+  assert property (stage2_valid_r && (stage2_kind_r == ITEM_MASK) |->
+      int'(stage2_mask_index_r) < MASK_WORDS);
+
   // Stream held stable under backpressure
   a_stream_stable :
   assert property (o_axis_tvalid && !i_axis_tready |=> o_axis_tvalid && $stable(

@@ -29,7 +29,7 @@ TEST_NAMES := $(notdir $(TESTS))
 test_dir = dv/$(filter %/$(1),$(TESTS))
 test_top = $(basename $(notdir $(wildcard $(call test_dir,$(1))/tb_*.sv)))
 
-.PHONY: all lint test elab model mutants format format-check check-tools clean
+.PHONY: all lint test test-model elab model mutants format format-check check-tools clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TEST_NAMES))
 .PHONY: $(addprefix model-,$(notdir $(basename $(MODELS))))
 
@@ -47,7 +47,12 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $*: passed"
 
 # Run every test in its own folder
-test: $(addprefix test-,$(TEST_NAMES))
+test: $(addprefix test-,$(TEST_NAMES)) test-model test-top
+
+# Check the reference model against independent arithmetic
+test-model:
+	@echo "test model: self-checks"
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py
 
 $(addprefix test-,$(TEST_NAMES)): test-%:
 	@test -f $(call test_dir,$*)/files.f || { echo "test $*: files.f is missing"; exit 1; }

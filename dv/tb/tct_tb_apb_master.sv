@@ -33,6 +33,7 @@ module tct_tb_apb_master
     logic [APB_DATA_W-1:0] data;
     bit check_data;
     bit error;
+    logic [3:0] strobe;
     string source;
   } transfer_t;
 
@@ -46,7 +47,8 @@ module tct_tb_apb_master
     longint value;
     logic [63:0] hex;
     while (reader.next()) begin
-      if (!reader.expect_fields(5)) continue;
+      // Take an optional write strobe as a sixth field
+      if (reader.fields.size() != 6 && !reader.expect_fields(5)) continue;
       if (!reader.dec_field(0, value)) continue;
       transfer.cycle = int'(value);
       if (reader.fields[1] != "W" && reader.fields[1] != "R") begin
@@ -68,6 +70,11 @@ module tct_tb_apb_master
       if (!reader.dec_field(4, value)) continue;
       if (value < 0 || value > 1) reader.reject("PSLVERR is not 0 or 1");
       transfer.error  = value[0];
+      transfer.strobe = transfer.write ? 4'hF : 4'h0;
+      if (reader.fields.size() == 6) begin
+        if (!reader.hex_field(5, hex)) continue;
+        transfer.strobe = hex[3:0];
+      end
       transfer.source = reader.where();
       transfers.push_back(transfer);
     end
@@ -88,6 +95,7 @@ module tct_tb_apb_master
       transfer.write = 1'b0;
       transfer.check_data = 1'b1;
       transfer.error = 1'b0;
+      transfer.strobe = 4'h0;
       transfer.source = reader.where();
       counters.push_back(transfer);
     end
@@ -122,7 +130,7 @@ module tct_tb_apb_master
     o_pwrite  = transfer.write;
     o_paddr   = transfer.addr;
     o_pwdata  = transfer.write ? transfer.data : '0;
-    o_pstrb   = transfer.write ? 4'hF : 4'h0;
+    o_pstrb   = transfer.strobe;
     o_pprot   = '0;
     @(negedge i_clk);
 
@@ -189,6 +197,7 @@ module tct_tb_apb_master
         data: MON_SNAPSHOT,
         check_data: 1'b1,
         error: 1'b0,
+        strobe: 4'hF,
         source: "final snapshot"
     };
     run(transfer, ITEM_APB);

@@ -1,0 +1,739 @@
+#!/usr/bin/env python3
+"""Thame-CTP stimulus generator"""
+
+import argparse
+import json
+import math
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from build import (  # noqa: E402
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC,
+    WORD_READY_FRAMES, AmbiguousStimulus, link_record)
+from clusters import calibrate  # noqa: E402
+import regs  # noqa: E402
+from tct_model import Stimulus, Transfer, format_apb, run_model  # noqa: E402
+
+APB_SPACING = 3
+SYNC_CYCLE = 40
+SYNC_EVERY = 64
+PHYSICS_MARGIN = 80
+
+# Front-end lead ahead of the release, in frames
+LEAD_MIN = 20
+LEAD_MAX = 56
+
+# Frames between a late frame and the next frame its front end sends
+LATE_RESUME = 20
+
+# Records one link may carry, per frame and over a run of frames
+LINK_FRAME_LIMIT = 10
+LINK_RUN_SLACK = 4
+
+DEFAULTS = {
+    "build": "small",
+    "seed": 1,
+    "backpressure": 20,
+    "sync_frame": 1000,
+    "align_delay": 48,
+    "latency": 256,
+    "nsamples": 4,
+    "seed_threshold": 100,
+    "hit_window": 4,
+    "ro_before": 2,
+    "ro_after": 2,
+    "ro_word_limit": 4095,
+    "gain_range": [0.6, 1.0],
+    "pedestal_range": [20.0, 60.0],
+    "physics_frames": 200,
+    "showers_per_frame": 0.8,
+    "shower_energy": [150, 2500],
+    "pileup": 0.3,
+    "noise_per_frame": 2.0,
+    "tiles_per_frame": 0.5,
+    "aux_per_frame": 0.1,
+    "l1a_every": 25,
+    "singles": [
+        {"ctrl": 1, "emin": 300, "emax": 131071, "nmin": 2},
+        {"ctrl": 7, "emin": 200, "nmin": 1, "xmin": -8, "pde": [30000000, 0, 100000, 0]},
+    ],
+    "trig_map": {"0": 0, "1": 4, "2": 1, "3": 5, "4": 0, "5": 12, "6": 17, "7": 1},
+    "prescale": {"0": 1, "1": 1, "2": 1, "3": 1, "4": 3, "5": 1, "6": 1, "7": 0},
+    "directed": [],
+}
+
+
+class Generator:
+    def __init__(self, case, build):
+        self.case = dict(DEFAULTS)
+        self.case.update(case)
+        self.build = build
+        self.rng = random.Random(self.case["seed"])
+        self.apb = []
+        self.next_apb = 2
+        self.energy = {}
+        self.quiet = []
+        self.link_edits = []
+        self.tiles = {}
+        self.aux = {}
+        self.resets = []
+        self.sync = []
+        self.l1a = []
+        self.first_after_reset = []
+        self.directed_accepts = []
+        self.extra_tail = 0
+        self.pending_until = 0
+        self.commits = []
+        self.delay_changes = []
+        self.physics = []
+        self.quiet_frames = set()
+        self.sync_cycle = SYNC_CYCLE
+        self.sync_frame = self.case["sync_frame"]
+
+    def log(self, text):
+        print(f"gen: {text}", flush=True)
+
+    # Time base shared with the design
+    def cycle_of(self, frame, phase=0):
+        return self.sync_cycle + 2 * (frame - self.sync_frame) + phase
+
+    def counter_at(self, cycle):
+        return self.sync_frame + (cycle - self.sync_cycle) // 2
+
+    def release_delay(self, frame):
+        delay = 48
+        for commit_frame, value in self.delay_changes:
+            if frame > commit_frame:
+                delay = value
+        return delay
+
+    def release_cycle(self, frame):
+        return self.cycle_of(frame + self.release_delay(frame))
+
+    # APB transfers
+    def transfer(self, write, address, data=0, at=None, strobe=0xF, phase=None):
+        cycle = max(self.next_apb, at or 0)
+        if phase is not None:
+            while (cycle + 1 - self.sync_cycle) % 2 != phase:
+                cycle += 1
+        t = Transfer(cycle, write, address, data, "-", 0, strobe)
+        self.apb.append(t)
+        self.next_apb = cycle + APB_SPACING
+        return t
+
+    def write(self, address, data, **kwargs):
+        return self.transfer(True, address, data, **kwargs)
+
+    def read(self, address, **kwargs):
+        return self.transfer(False, address, **kwargs)
+
+    # Calibration constants of every channel
+    def make_table(self):
+        b = self.build
+        lo, hi = self.case["gain_range"]
+        plo, phi = self.case["pedestal_range"]
+        self.cal = {}
+        for link in range(b.num_links):
+            for channel in range(CH_PER_LINK):
+                if not b.channel_enabled_by_geometry(link, channel):
+                    continue
+                gain = int(self.rng.uniform(lo, hi) * 4096)
+                gain = min(max(gain, 1), 0x7FFF)
+                pedestal = int(self.rng.uniform(plo, phi) * 16)
+                self.cal[link * CH_PER_LINK + channel] = (gain, pedestal)
+
+    def raw_for(self, entry, energy, exact=False):
+        gain, pedestal = self.cal[entry]
+        nsamples = self.case["nsamples"]
+        guess = round((energy * 65536 / gain + pedestal * nsamples) / 16)
+        best = None
+        for raw in range(guess - 4, guess + 5):
+            if 0 <= raw <= 0xFFFF and calibrate(raw, pedestal, gain, nsamples) == energy:
+                best = raw
+                break
+        if best is None:
+            if exact:
+                raise SystemExit(f"gen: channel {entry} cannot give exactly {energy} MeV")
+            best = min(max(guess, 0), 0xFFFF)
+        return best
+
+    def shadow_registers(self):
+        c = self.case
+        values = {
+            regs.ALIGN_DELAY: c["align_delay"],
+            regs.LATENCY: c["latency"],
+            regs.NSAMPLES: c["nsamples"],
+            regs.SEED_THRESHOLD: c["seed_threshold"],
+            regs.HIT_WINDOW: c["hit_window"],
+            regs.RO_BEFORE: c["ro_before"],
+            regs.RO_AFTER: c["ro_after"],
+            regs.RO_WORD_LIMIT: c["ro_word_limit"],
+        }
+        for i, single in enumerate(c["singles"][:self.build.num_singles]):
+            base = regs.SINGLE_BASE + regs.SINGLE_STRIDE * i
+            values[base + regs.SINGLE_CTRL] = single.get("ctrl", 0)
+            values[base + regs.SINGLE_EMIN] = single.get("emin", 0)
+            values[base + regs.SINGLE_EMAX] = single.get("emax", 0x1FFFF)
+            values[base + regs.SINGLE_NMIN] = single.get("nmin", 0)
+            values[base + regs.SINGLE_XMIN] = single.get("xmin", -32) & 0x3F
+            for n, coefficient in enumerate(single.get("pde", [0, 0, 0, 0])):
+                values[base + regs.SINGLE_PDE + 4 * n] = coefficient & 0xFFFFFFFF
+        for bit, source in c["trig_map"].items():
+            values[regs.TRIG_MAP + 4 * int(bit)] = source
+        for bit, factor in c["prescale"].items():
+            values[regs.PRESCALE + 4 * int(bit)] = factor
+        return values
+
+    # Programming, sync and first commit
+    def program(self, block_sync_frame):
+        self.read(regs.ID)
+        self.read(regs.BUILD_REG)
+        for entry, (gain, pedestal) in sorted(self.cal.items()):
+            self.write(regs.CAL_TABLE + 4 * entry, 1 << 31 | gain << 16 | pedestal)
+        for address, value in self.shadow_registers().items():
+            self.write(address, value)
+        self.read(regs.SYNC_STATUS)
+        self.read(regs.CAL_TABLE + 4 * 5)
+        self.delay_changes = [(f, d) for f, d in self.delay_changes if f < block_sync_frame]
+        self.delay_changes.append((block_sync_frame - 1, 48))
+        commit_frame = self.commit(block_sync_frame)
+        self.delay_changes.append((commit_frame, self.case["align_delay"]))
+
+        # Enable the trigger port once words of the old latency have left
+        latency = self.case["latency"]
+        delay = self.case["align_delay"]
+        late = latency < delay + WORD_READY_FRAMES + 1
+        if latency < 256 and not late:
+            self.next_apb = max(self.next_apb, self.cycle_of(commit_frame + 256 + 2))
+        self.write(regs.CTRL, 1, phase=1)
+        enable_cycle = self.apb[-1].cycle + 2
+        self.next_apb = max(self.next_apb, self.pending_until + 2)
+        self.read(regs.COMMIT_STATUS)
+        first_sent = self.counter_at(enable_cycle) - min(latency, delay + WORD_READY_FRAMES + 1) + 4
+        physics_start = max(commit_frame + PHYSICS_MARGIN, first_sent)
+        self.log(f"sync frame {block_sync_frame}, commit frame {commit_frame}, "
+                 f"physics from frame {physics_start}")
+        return physics_start
+
+    def commit(self, block_sync_frame, at=None):
+        """Write COMMIT in a phase 1 access and return the commit frame"""
+        self.next_apb = max(self.next_apb, self.pending_until + 2)
+        access = self.write(regs.COMMIT, 1, phase=1, at=at).cycle + 1
+        counter = self.counter_at(access)
+        released_up_to = block_sync_frame
+        while self.release_cycle(released_up_to) < access:
+            released_up_to += 1
+        frame = released_up_to + COMMIT_LEAD
+        self.pending_until = self.release_cycle(frame + COMMIT_HOLD)
+        self.read(regs.COMMIT_STATUS)
+        self.commits.append((access, frame))
+        return frame
+
+    # Energy deposits
+    def deposit(self, frame, col, row, energy):
+        b = self.build
+        if not (0 <= col < b.cols and 0 <= row < b.rows) or energy < 1:
+            return
+        crystal = b.crystal(col, row)
+        slot = self.energy.setdefault(frame, {})
+        if not isinstance(slot.get(crystal), tuple):
+            slot[crystal] = slot.get(crystal, 0) + energy
+
+    def shower(self, frame, col, row, energy, spread=None):
+        b = self.build
+        spread = spread if spread is not None else self.rng.uniform(0.5, 1.1)
+        top = b.is_top(row)
+        deposits = []
+        radius = 1 if spread < 0.8 else 2
+        weights = {}
+        for dc in range(-radius, radius + 1):
+            for dr in range(-radius, radius + 1):
+                c, r = col + dc, row + dr
+                if not (0 <= c < b.cols and 0 <= r < b.rows) or b.is_top(r) != top:
+                    continue
+                weights[(c, r)] = math.exp(-(dc * dc + dr * dr) / (2 * spread * spread))
+        total = sum(weights.values())
+        for (c, r), w in weights.items():
+            e = int(energy * w / total)
+            if e >= 1:
+                deposits.append((c, r, e))
+        return deposits
+
+    def link_load(self, frame, deposits):
+        """True when the deposits keep every link within its record budget"""
+        b = self.build
+        touched = {}
+        for c, r, _ in deposits:
+            link = b.crystal(c, r) // CH_PER_LINK
+            touched.setdefault(link, set()).add(b.crystal(c, r))
+        for link, crystals in touched.items():
+            counts = []
+            for f in range(frame - 11, frame + 12):
+                slot = self.energy.get(f, {})
+                n = sum(1 for x in slot if x // CH_PER_LINK == link)
+                if f == frame:
+                    n += len(crystals - set(slot))
+                counts.append(max(n, 1))
+            if counts[11] > LINK_FRAME_LIMIT:
+                return False
+            for w in range(2, 13):
+                for start in range(0, len(counts) - w + 1):
+                    if start <= 11 < start + w and sum(counts[start:start + w]) > 2 * w + LINK_RUN_SLACK:
+                        return False
+        return True
+
+    def in_quiet(self, frame, deposits):
+        for qframe, qcol, qrow, margin in self.quiet:
+            if abs(frame - qframe) <= margin:
+                for c, r, _ in deposits:
+                    if abs(c - qcol) <= 3 and abs(r - qrow) <= 3:
+                        return True
+        return False
+
+    def random_showers(self):
+        b = self.build
+        c = self.case
+        lo, hi = c["shower_energy"]
+        placed = 0
+        for frame in self.physics_frames():
+            if frame in self.quiet_frames:
+                continue
+            count = self.poisson(c["showers_per_frame"])
+            for _ in range(count):
+                col = self.rng.randrange(b.cols)
+                row = self.rng.randrange(b.rows)
+                energy = int(math.exp(self.rng.uniform(math.log(lo), math.log(hi))))
+                frames = [frame]
+                if self.rng.random() < c["pileup"]:
+                    frames.append(frame + self.rng.choice([0, 1, 2]))
+                for f in frames:
+                    dc = 0 if f == frame else self.rng.randint(-2, 2)
+                    dr = 0 if f == frame else self.rng.randint(-1, 1)
+                    deposits = self.shower(f, col + dc, row + dr, energy if f == frame else energy // 2)
+                    if f in self.quiet_frames or not self.in_physics(f):
+                        continue
+                    if deposits and not self.in_quiet(f, deposits) and self.link_load(f, deposits):
+                        for cc, rr, e in deposits:
+                            self.deposit(f, cc, rr, e)
+                        placed += 1
+            for _ in range(self.poisson(c["noise_per_frame"])):
+                col, row = self.rng.randrange(b.cols), self.rng.randrange(b.rows)
+                deposits = [(col, row, self.rng.randint(1, 40))]
+                if not self.in_quiet(frame, deposits) and self.link_load(frame, deposits):
+                    self.deposit(frame, col, row, deposits[0][2])
+        self.log(f"{placed} showers placed")
+
+    def poisson(self, mean):
+        limit, k, p = math.exp(-mean), 0, 1.0
+        while True:
+            p *= self.rng.random()
+            if p < limit:
+                return k
+            k += 1
+
+    def hodoscope(self):
+        b = self.build
+        c = self.case
+        for frame in self.physics_frames():
+            for _ in range(self.poisson(c["tiles_per_frame"])):
+                tile = self.rng.randrange(b.num_tiles)
+                self.tiles.setdefault(frame, {})[tile] = self.rng.randint(30, 3000)
+            for _ in range(self.poisson(c["aux_per_frame"])):
+                link = b.num_xlinks + self.rng.randrange(b.num_hlinks)
+                self.aux.setdefault(frame, {}).setdefault(link, {})[self.rng.randrange(3)] = self.rng.randint(1, 0xFFFF)
+
+    # Records of one link and frame
+    def frame_records(self, link, frame):
+        b = self.build
+        records = []
+        if link < b.num_xlinks:
+            for crystal, energy in sorted(self.energy.get(frame, {}).items()):
+                if crystal // CH_PER_LINK == link:
+                    entry = crystal
+                    exact = isinstance(energy, tuple)
+                    value = energy[0] if exact else min(int(energy), 8191)
+                    records.append([KIND_HIT, crystal % CH_PER_LINK, self.raw_for(entry, value, exact)])
+        else:
+            first_tile = (link - b.num_xlinks) * CH_PER_LINK
+            for tile, raw in sorted(self.tiles.get(frame, {}).items()):
+                if first_tile <= tile < first_tile + CH_PER_LINK:
+                    records.append([KIND_HIT, tile - first_tile, raw])
+            for line, value in sorted(self.aux.get(frame, {}).get(link, {}).items()):
+                records.append([KIND_AUX, line, value])
+        if len(records) > 2 and self.rng.random() < 0.3:
+            self.rng.shuffle(records)
+        if not records:
+            records.append([KIND_EMPTY, 0, 0])
+        return [link_record(frame, kind, i == len(records) - 1, channel, value)
+                for i, (kind, channel, value) in enumerate(records)]
+
+    # Front ends
+    def front_ends(self):
+        b = self.build
+        self.link_words = []
+        blocked = {self.sync_cycle}
+        last_frame = self.counter_at(self.end_cycle) + 8
+        for link in range(b.num_links):
+            lead = self.rng.randint(LEAD_MIN, LEAD_MAX)
+            sync_offset = self.rng.randrange(SYNC_EVERY)
+            cycle = 2
+            frame = self.counter_at(2) - 48 + lead
+            synced_once = False
+            while frame < last_frame:
+                due = self.release_cycle(frame) - 2 * lead + self.rng.randint(0, 1)
+                cycle = max(cycle, due)
+                if cycle > self.end_cycle:
+                    break
+                words = []
+                edit = self.link_edit(link, frame)
+                if not synced_once and cycle > self.sync_cycle + 4:
+                    words.append(link_record(frame, KIND_SYNC, 0, 0, frame))
+                    synced_once = True
+                elif (frame - sync_offset) % SYNC_EVERY == 0:
+                    words.append(link_record(frame, KIND_SYNC, 0, 0, frame))
+                records = self.frame_records(link, frame)
+                if edit:
+                    records, cycle = self.apply_edit(edit, link, frame, records, cycle)
+                words += records
+                for word in words:
+                    while cycle in blocked:
+                        cycle += 1
+                    self.link_words.append((cycle, link, word))
+                    cycle += 1
+                frame += 1
+
+                # Skip the frames that can no longer meet their release after a late frame
+                if edit and edit["type"] == "late":
+                    while self.release_cycle(frame) < cycle + 2 * LATE_RESUME:
+                        frame += 1
+        # Make sure a record arrives in the first cycle after each reset
+        for after in self.first_after_reset:
+            busy = {link for cycle, link, _ in self.link_words if cycle == after}
+            if not busy:
+                frame = self.counter_at(after)
+                self.link_words.append((after, b.num_links - 1, link_record(frame, KIND_EMPTY, 1, 0, 0)))
+                busy_next = [w for w in self.link_words if w[1] == b.num_links - 1 and w[0] == after]
+                if len(busy_next) > 1:
+                    raise SystemExit("gen: cannot place a record in the first cycle after reset")
+        self.link_words.sort(key=lambda item: (item[0], item[1]))
+        seen = set()
+        for cycle, link, _ in self.link_words:
+            if (cycle, link) in seen:
+                raise SystemExit(f"gen: two records on link {link} in cycle {cycle}")
+            seen.add((cycle, link))
+
+    def link_edit(self, link, frame):
+        for edit in self.link_edits:
+            if edit["link"] == link and edit["frame"] == frame:
+                return edit
+        return None
+
+    def apply_edit(self, edit, link, frame, records, cycle):
+        kind = edit["type"]
+        if kind == "skip_frame":
+            return [], cycle
+        if kind == "duplicate_after_last":
+            return records + [records[-1]], cycle
+        if kind == "duplicate_channel":
+            first = records[0]
+            duplicate = first & ~(1 << 20)
+            return [duplicate] + records, cycle
+        if kind == "incomplete":
+            return [r & ~(1 << 20) for r in records], cycle
+        if kind == "late":
+            late_cycle = self.release_cycle(frame) + edit.get("after", 6)
+            return records, max(cycle, late_cycle)
+        if kind == "protocol":
+            what = edit["what"]
+            if what == "reserved":
+                extra = link_record(frame, 5, 0, 0, 0)
+            elif what == "aux_crystal":
+                extra = link_record(frame, KIND_AUX, 0, 0, 100)
+            elif what == "aux_channel":
+                extra = link_record(frame, KIND_AUX, 0, 3, 100)
+            elif what == "empty_no_last":
+                extra = link_record(frame, KIND_EMPTY, 0, 0, 0)
+            elif what == "switched_off":
+                extra = link_record(frame, KIND_HIT, 0, edit["channel"], 500)
+            elif what == "reserved_last":
+                return [r & ~(1 << 20) for r in records] + [link_record(frame, 6, 1, 0, 0)], cycle
+            return [extra] + records, cycle
+        raise SystemExit(f"gen: unknown link edit {kind}")
+
+    # L1 accepts
+    def accepts(self):
+        c = self.case
+        latency = c["latency"]
+        for first, last in self.physics if c["l1a_every"] else []:
+            frame = first + self.rng.randint(2, 10)
+            while frame < last:
+                arrival = self.cycle_of(frame + latency, self.rng.randint(0, 1)) + 2 * self.rng.randint(1, 20)
+                if not any(self.cycle_of(frame) - 600 < a < arrival + 600 for a, _ in self.resets):
+                    self.l1a.append((arrival, frame & 0xFFFF))
+                frame += max(1, int(self.rng.expovariate(1 / c["l1a_every"])))
+
+        for frame in self.directed_accepts:
+            arrival = self.cycle_of(frame + latency, 1) + 2 * self.rng.randint(1, 6)
+            self.l1a.append((arrival, frame & 0xFFFF))
+
+    def physics_frames(self):
+        for first, last in self.physics:
+            yield from range(first, last)
+
+    def in_physics(self, frame):
+        return any(first <= frame < last for first, last in self.physics)
+
+    def schedule_end(self):
+        c = self.case
+        last = self.physics[-1][1]
+        latency = c["latency"]
+        tail = last + max(latency, c["align_delay"] + WORD_READY_FRAMES + 1) + 60
+        self.cycles = self.cycle_of(tail) + 200 + 8 * c["backpressure"] + self.extra_tail
+        self.cycles = max(self.cycles, self.next_apb + 60)
+        counters = len(regs.RegisterMap(self.build).counters)
+        self.end_cycle = self.cycles + 16 + 3 * counters
+
+    def finish(self):
+        # Disable the trigger port before the final snapshot
+        latency = self.case["latency"]
+        late = latency < self.case["align_delay"] + WORD_READY_FRAMES + 1
+        self.next_apb = max(self.next_apb, self.cycles - 40)
+        self.write(regs.CTRL, 0, phase=0 if late else 1)
+        self.read(regs.SYNC_STATUS)
+        self.read(regs.COMMIT_STATUS)
+        if self.next_apb > self.cycles - 4:
+            raise SystemExit("gen: APB transfers run past the end of the run")
+
+    # Directed items in frame order
+    def directed(self):
+        items = sorted(self.case["directed"], key=lambda item: item.get("frame_offset", 0))
+        base = self.physics[0][0]
+        for item in items:
+            kind = item["type"]
+            frame = base + item.get("frame_offset", 0)
+            if kind == "hits":
+                for offset, col, row, energy in item["hits"]:
+                    self.deposit_exact(frame + offset, col, row, energy)
+                    self.quiet.append((frame + offset, col, row, 10))
+                self.directed_accepts.append(frame)
+            elif kind in ("skip_frame", "duplicate_after_last", "duplicate_channel", "incomplete",
+                          "late", "protocol"):
+                edit = dict(item)
+                edit["frame"] = frame
+                self.link_edits.append(edit)
+                window = min(self.case["hit_window"], 4) + 2
+                skipped = LATE_RESUME + 12 if kind == "late" else 0
+                self.quiet_frames.update(range(frame - window, frame + skipped + window + 1))
+            elif kind == "commit":
+                self.directed_commit(item, frame)
+            elif kind == "apb":
+                self.directed_apb(item, frame)
+            elif kind == "l1a_burst":
+                self.directed_burst(item, frame)
+            elif kind == "full_load":
+                self.directed_full_load(item, frame)
+            elif kind == "reset":
+                base = self.directed_reset(item, frame)
+            else:
+                raise SystemExit(f"gen: unknown directed item {kind}")
+
+    def register_address(self, name):
+        """Address of a register named as in the register table, with an index suffix"""
+        for prefix, base, stride in (("SINGLE", regs.SINGLE_BASE, regs.SINGLE_STRIDE),):
+            if name.startswith(prefix) and name[len(prefix)].isdigit():
+                index = int(name[len(prefix)])
+                field = name[len(prefix) + 2:]
+                offsets = {"CTRL": regs.SINGLE_CTRL, "EMIN": regs.SINGLE_EMIN, "EMAX": regs.SINGLE_EMAX,
+                           "NMIN": regs.SINGLE_NMIN, "XMIN": regs.SINGLE_XMIN, "PDE_C0": regs.SINGLE_PDE,
+                           "PDE_C1": regs.SINGLE_PDE + 4, "PDE_C2": regs.SINGLE_PDE + 8,
+                           "PDE_C3": regs.SINGLE_PDE + 12}
+                return base + stride * index + offsets[field]
+        for prefix, base in (("TRIG_MAP", regs.TRIG_MAP), ("PRESCALE", regs.PRESCALE)):
+            if name.startswith(prefix):
+                return base + 4 * int(name[len(prefix):])
+        return getattr(regs, name)
+
+    def directed_commit(self, item, frame):
+        """Shadow writes and a commit whose frame C lands near the given frame"""
+        delay = self.release_delay(frame)
+        writes = [(self.register_address(n), v) for n, v in item["set"].items()]
+        at = self.cycle_of(frame - COMMIT_LEAD + delay - 1) - APB_SPACING * (len(writes) + 1)
+        self.next_apb = max(self.next_apb, self.pending_until + 2, at)
+        for address, value in writes:
+            self.write(address, value & 0xFFFFFFFF)
+            self.read(address)
+        commit_frame = self.commit(self.block_sync_frame)
+        self.log(f"commit for frame {commit_frame}")
+        self.read(regs.COMMIT_STATUS, at=self.pending_until + 2)
+        self.read(regs.IRQ_STATUS)
+        self.write(regs.IRQ_STATUS, 1)
+
+    def directed_apb(self, item, frame):
+        """Transfers from the case file, written as [op, address, data, strobe]"""
+        self.next_apb = max(self.next_apb, self.cycle_of(frame))
+        for op in item["transfers"]:
+            if op[0] == "C":
+                self.commit(self.block_sync_frame)
+            elif op[0] == "WAIT":
+                self.next_apb = max(self.next_apb, self.pending_until + 2)
+            elif op[0] == "R":
+                self.read(int(op[1], 16))
+            else:
+                strobe = int(op[3], 16) if len(op) > 3 else 0xF
+                address = int(op[1], 16)
+                self.write(address, int(op[2], 16), strobe=strobe,
+                           phase=1 if address == regs.CTRL else None)
+
+                # Leave the snapshot one frame before the next read
+                if address == regs.MON_CTRL:
+                    self.next_apb += 2
+
+    def directed_burst(self, item, frame):
+        """Accepts on consecutive cycles, all before the first can be served"""
+        count = item["count"]
+        delay = self.release_delay(frame)
+        start = self.release_cycle(frame + count - 1) + 4
+        for k in range(count):
+            self.l1a.append((start + k, (frame + k) & 0xFFFF))
+        last_written = self.release_cycle(frame + self.case["ro_after"] + WORD_READY_FRAMES)
+        if start + count >= last_written:
+            raise SystemExit("gen: the accept burst is too long to fill the queue")
+
+    def directed_full_load(self, item, frame):
+        """Isolated seeds, several per half and frame, one or two per link"""
+        b = self.build
+        lo, hi = item["per_half"]
+        for f in range(frame, frame + item["frames"]):
+            for top in (0, 1):
+                wanted = self.rng.randint(lo, hi)
+                links = [l for l in range(b.num_xlinks) if (l + f + top) % 2 == 0]
+                placed = []
+                for k in range(wanted):
+                    link = links[k % len(links)]
+                    second = k >= len(links)
+                    col = 2 * link + (1 if second else 0)
+                    half = b.half_rows
+                    row = (half if top else 0) + (2 if second else 0) + self.rng.randrange(half // 2 - 1 if half > 2 else 1)
+                    placed.append((col, row))
+                for col, row in placed:
+                    self.deposit_exact(f, col, row, self.rng.randint(150, 3000))
+
+    def directed_reset(self, item, frame):
+        """Reset in mid-traffic, then sync, program and commit again"""
+        length = item["length"]
+        start = self.cycle_of(frame) + item.get("phase", 0)
+        self.next_apb = max(self.next_apb, start + 2)
+        first, _ = self.physics[-1]
+        self.physics[-1] = (first, frame - 40)
+        self.resets.append((start, length))
+        after = start + length
+        self.apb.append(Transfer(after, False, regs.ID, 0))
+        self.first_after_reset.append(after)
+        self.next_apb = after + APB_SPACING
+        self.read(regs.SYNC_STATUS)
+        sync_cycle = after + 20
+        if (sync_cycle - self.sync_cycle) % 2:
+            sync_cycle += 1
+        self.block_sync_frame = self.counter_at(sync_cycle)
+        self.sync.append((sync_cycle, self.block_sync_frame & 0xFFFF))
+        self.pending_until = 0
+        self.next_apb = max(self.next_apb, sync_cycle + 2)
+        self.read(regs.CAL_TABLE + 4 * 7)
+        physics_start = self.program(self.block_sync_frame)
+        self.physics.append((physics_start, physics_start + item["frames_after"]))
+        return physics_start
+
+    def deposit_exact(self, frame, col, row, energy):
+        crystal = self.build.crystal(col, row)
+        self.energy.setdefault(frame, {})[crystal] = (energy,)
+
+    def stimulus(self):
+        stim = Stimulus(self.cycles, self.case["seed"], self.case["backpressure"])
+        stim.links = self.link_words
+        stim.sync = self.sync + [(self.sync_cycle, self.sync_frame & 0xFFFF)]
+        stim.sync.sort()
+        stim.resets = self.resets
+        stim.apb = self.apb
+        stim.l1a = []
+        for cycle, frame in sorted(self.l1a):
+            # Move an accept that meets another to the next free cycle, one port takes one a cycle
+            if stim.l1a and cycle <= stim.l1a[-1][0]:
+                cycle = stim.l1a[-1][0] + 1
+            stim.l1a.append((cycle, frame))
+        return stim
+
+    def generate(self):
+        self.make_table()
+        self.block_sync_frame = self.sync_frame
+        start = self.program(self.sync_frame)
+        self.physics = [(start, start + self.case["physics_frames"])]
+        self.directed()
+        self.random_showers()
+        self.hodoscope()
+        self.accepts()
+        self.schedule_end()
+        self.finish()
+        self.front_ends()
+        return self.stimulus()
+
+
+def write_files(stim, folder):
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "params.txt"), "w") as handle:
+        handle.write(f"CYCLES {stim.cycles}\nSEED {stim.seed}\nBACKPRESSURE {stim.backpressure}\n")
+    with open(os.path.join(folder, "links.txt"), "w") as handle:
+        for cycle, link, word in stim.links:
+            handle.write(f"{cycle} {link} {word:08x}\n")
+    with open(os.path.join(folder, "sync.txt"), "w") as handle:
+        for cycle, frame in stim.sync:
+            handle.write(f"{cycle} {frame}\n")
+    with open(os.path.join(folder, "reset.txt"), "w") as handle:
+        for cycle, length in stim.resets:
+            handle.write(f"{cycle} {length}\n")
+    with open(os.path.join(folder, "apb.txt"), "w") as handle:
+        handle.write("\n".join(format_apb(stim.apb)) + "\n")
+    with open(os.path.join(folder, "l1a.txt"), "w") as handle:
+        for cycle, frame in stim.l1a:
+            handle.write(f"{cycle} {frame}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Thame-CTP stimulus generator")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--build", required=True, choices=sorted(BUILDS))
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        case = json.load(handle)
+    build = BUILDS[args.build]
+    if case.get("build", "small") != args.build:
+        print(f"gen: note, {args.case} is written for the {case.get('build', 'small')} build")
+    # Lengthen the run until every event has surely left
+    extra_tail = 0
+    while True:
+        generator = Generator(case, build)
+        generator.extra_tail = extra_tail
+        stim = generator.generate()
+        generator.log(f"{len(stim.links)} link records, {len(stim.apb)} APB transfers, "
+                      f"{len(stim.l1a)} accepts, {stim.cycles} cycles")
+        try:
+            model = run_model(args.build, stim, verbose=False)
+            break
+        except AmbiguousStimulus as error:
+            if "may not be finished" in str(error) and extra_tail < 4000:
+                extra_tail += 400
+                generator.log(f"{error}, lengthening the run")
+                continue
+            print(f"gen: the stimulus leaves an outcome open: {error}")
+            return 1
+    stim.apb = model.apb_results
+    write_files(stim, args.out)
+    generator.log(f"wrote {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,795 @@
+#!/usr/bin/env python3
+"""Thame-CTP transaction-level model"""
+
+import argparse
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from build import (  # noqa: E402
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, EVAL_OFFSET, ID_VALUE, STAGE_FRAMES, TRIG_BITS,
+    WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
+    mask_words, single_record, trailer_word, TYPE_CLUSTER)
+from clusters import calibrate, compact, find_seeds, single_decisions  # noqa: E402
+from links import Link  # noqa: E402
+import regs  # noqa: E402
+from regs import Counters, RegisterMap, Settings  # noqa: E402
+
+# Cycles a counter event may trail its cause inside the pipeline
+PIPELINE_SLACK = 64
+
+# Slowest service assumed for one event word under backpressure, in percent of a cycle
+SLOW_WORD_PERCENT = 150
+SLOW_START = 8
+
+
+@dataclass
+class Transfer:
+    cycle: int
+    write: bool
+    address: int
+    data: int
+    expect: str = "-"
+    error: int = 0
+    strobe: int = 0xF
+
+
+@dataclass
+class Stimulus:
+    cycles: int
+    seed: int = 1
+    backpressure: int = 0
+    links: list = field(default_factory=list)
+    sync: list = field(default_factory=list)
+    resets: list = field(default_factory=list)
+    apb: list = field(default_factory=list)
+    l1a: list = field(default_factory=list)
+
+
+@dataclass
+class Commit:
+    frame: int
+    config: dict
+    settings: Settings
+    access: int
+    done: int = None
+
+
+@dataclass
+class Accept:
+    frame: int
+    arrival: int
+    number: int = None
+    fast_start: int = None
+    fast_end: int = None
+    slow_start: int = None
+    slow_end: int = None
+    words: list = None
+    lossy: bool = False
+
+
+class Model:
+    def __init__(self, build, stimulus, verbose=True):
+        self.build = build
+        self.stim = stimulus
+        self.regmap = RegisterMap(build)
+        self.verbose = verbose
+        self.cal_data = {}
+        self.trig_words = []
+        self.events = []
+        self.apb_results = []
+        self.final_counters = None
+        self.reset_state(0)
+
+    def log(self, text):
+        if self.verbose:
+            print(f"model: {text}", flush=True)
+
+    # Clear every state as a reset does
+    def reset_state(self, cycle):
+        b = self.build
+        self.counters = Counters()
+        self.counters.clear(cycle)
+        self.synced = False
+        self.sync_cycle = None
+        self.sync_frame = 0
+        self.mismatch = False
+        self.counter = 0
+        self.released_up_to = 0
+        self.passed_cycle = {}
+        self.released = {}
+        self.energies = {}
+        self.pending_records = {}
+        self.links = [Link(i, i < b.num_xlinks, b.link_buffer) for i in range(b.num_links)]
+        config = regs.reset_config(self.regmap)
+        config["cal"] = {e: v & 0x7FFFFFFF for e, v in self.cal_data.items()}
+        self.shadow = config
+        self.reset_settings = Settings(b, regs.copy_config(config))
+        self.commits = []
+        self.pending = None
+        self.refused = False
+        self.commit_frame = 0
+        self.trig_out_en = 0
+        self.ctrl_changes = []
+        self.irq_mask = 0
+        self.irq_events = []
+        self.irq_clears = [(bit, cycle) for bit in range(8)]
+        self.snapshot_cycle = None
+        self.snapshot_request = None
+        self.prescale_count = [0] * TRIG_BITS
+        self.last_candidate = None
+        self.trig_schedule = {}
+        self.ring_position = 0
+        self.ring_frames = {}
+        self.written_order = []
+        self.queue = []
+        self.drops = []
+        self.event_number = 0
+        self.fast_free = -1
+        self.slow_free = -1
+        self.last_fast_start = -1
+        self.last_slow_start = -1
+
+    # Configuration in force for one frame
+    def settings_for(self, frame, strict=False):
+        chosen = self.reset_settings
+        for commit in self.commits:
+            if commit.frame < frame or (not strict and commit.frame == frame):
+                chosen = commit.settings
+        return chosen
+
+    def active_settings(self):
+        return self.commits[-1].settings if self.commits else self.reset_settings
+
+    def frame_cycle(self, frame, phase=0):
+        return self.sync_cycle + 2 * (frame - self.sync_frame) + phase
+
+    def window_entry(self, frame):
+        """Cycle from which records of the frame may be read, or None"""
+        if not self.synced:
+            return None
+        if frame - STAGE_FRAMES + 1 <= self.sync_frame:
+            return self.sync_cycle
+        return self.passed_cycle.get(frame - STAGE_FRAMES)
+
+    def irq(self, bit, first, last=None):
+        self.irq_events.append((bit, first, first if last is None else last))
+
+    # Run every cycle
+    def run(self):
+        stim = self.stim
+        links_by_cycle = {}
+        for cycle, link, word in stim.links:
+            links_by_cycle.setdefault(cycle, []).append((link, word))
+        sync_by_cycle = {cycle: frame for cycle, frame in stim.sync}
+        l1a_by_cycle = {}
+        for cycle, frame in stim.l1a:
+            l1a_by_cycle.setdefault(cycle, []).append(frame)
+        reset_cycles = set()
+        reset_starts = {}
+        for start, length in stim.resets:
+            reset_starts[start] = length
+            reset_cycles.update(range(start, start + length))
+        transfers = list(stim.apb)
+        for transfer in transfers:
+            if {transfer.cycle, transfer.cycle + 1} & reset_cycles:
+                raise AmbiguousStimulus(f"APB transfer in cycle {transfer.cycle} meets a reset")
+        final = Transfer(stim.cycles, True, regs.MON_CTRL, 1)
+        transfers.append(final)
+        setup_at = {t.cycle: t for t in transfers}
+        self.final_snapshot = None
+        end = stim.cycles + 16 + 3 * len(self.regmap.counters)
+        self.log(f"running {end} cycles")
+
+        for cycle in range(end):
+            if cycle in reset_starts:
+                self.check_reset(cycle)
+                self.reset_state(cycle)
+            if cycle in reset_cycles:
+                continue
+            if cycle % 500 == 0:
+                self.log(f"cycle {cycle}, released {len(self.released)} frames")
+
+            # Time base
+            if self.synced:
+                offset = cycle - self.sync_cycle
+                self.counter = self.sync_frame + offset // 2
+                phase = offset % 2
+            else:
+                phase = None
+            if self.pending is not None and self.pending.done is not None:
+                self.pending = None
+
+            # Register reads see the state at the start of the setup and access cycles
+            transfer = setup_at.get(cycle)
+            if transfer is not None and not transfer.write:
+                transfer.setup_value = self.read_value(transfer.address, cycle)
+            access = setup_at.get(cycle - 1)
+            if access is not None and not access.write:
+                self.finish_read(access, cycle)
+
+            # Snapshot and clear at phase 0
+            if phase == 0 and self.snapshot_request is not None:
+                snapshot, clear = self.snapshot_request
+                if snapshot:
+                    self.snapshot_cycle = cycle
+                    if self.final_snapshot == "requested":
+                        self.final_snapshot = cycle
+                if clear:
+                    self.counters.clear(cycle)
+                self.snapshot_request = None
+
+            # Sync pulse
+            if cycle in sync_by_cycle:
+                self.take_sync(cycle, sync_by_cycle[cycle], phase)
+                if self.synced and phase is None:
+                    self.counter = self.sync_frame
+                    phase = 0
+
+            # Release
+            self.release_cycle = False
+            if phase == 0:
+                self.release(cycle)
+
+            # Link ports and readers
+            for link, word in links_by_cycle.get(cycle, ()):
+                self.links[link].arrive(self, cycle, word)
+            for link in self.links:
+                link.read(self, cycle)
+
+            # Trigger word port
+            self.send_words(cycle)
+
+            # L1 accepts and readout
+            for frame in l1a_by_cycle.get(cycle, ()):
+                self.accept(cycle, frame)
+            self.serve(cycle)
+
+            # APB writes at the end of the access phase
+            if access is not None and access.write:
+                self.write(access, cycle)
+
+        if self.final_snapshot is None or self.final_snapshot == "requested":
+            raise AmbiguousStimulus("the final snapshot was never taken")
+        self.check_events_done(stim.cycles)
+        self.final_counters = {}
+        for address in self.regmap.counters:
+            value, certain = self.counters.value(address, self.final_snapshot)
+            if not certain:
+                raise AmbiguousStimulus(
+                    f"counter {address:04x} may still change near the final snapshot in cycle "
+                    f"{self.final_snapshot}")
+            self.final_counters[address] = value
+        self.apb_results = transfers[:-1]
+        self.log(f"{len(self.trig_words)} trigger words, {len(self.events)} events")
+
+    # Sync pulse
+    def take_sync(self, cycle, frame, phase):
+        if not self.synced:
+            self.synced = True
+            self.sync_cycle = cycle
+            self.sync_frame = frame
+            self.counter = frame
+            self.released_up_to = frame
+            self.log(f"sync to frame {frame} in cycle {cycle}")
+            return
+        if phase != 0 or (frame & 0xFFFF) != (self.counter & 0xFFFF):
+            self.mismatch = True
+            self.counters.add(regs.SYNC_MISMATCH, cycle, cycle + 2)
+            self.irq(regs.IRQ_SYNC_MISMATCH, cycle, cycle + 2)
+
+    # Release frames due in this phase 0
+    def release(self, cycle):
+        frame = self.released_up_to
+        delay = self.settings_for(frame, strict=True).align_delay
+        target = self.counter - delay
+        if target < frame:
+            return
+        for skipped in range(frame, target):
+            self.passed_cycle[skipped] = cycle
+            for link in self.links:
+                link.staged.pop(skipped, None)
+        self.release_cycle = True
+        self.released_up_to = target + 1
+        self.passed_cycle[target] = cycle
+        self.release_frame(cycle, target)
+
+    def release_frame(self, cycle, frame):
+        b = self.build
+        settings = self.settings_for(frame)
+        energy = np.zeros(b.num_xtals, dtype=np.int64)
+        flag = 0
+        for link in self.links:
+            mark, hits, _ = link.release(self, cycle, frame, settings)
+            flag |= mark
+            if not link.crystal:
+                continue
+            for channel, raw in hits.items():
+                _, gain, pedestal = settings.channel(link.index, channel)
+                energy[CH_PER_LINK * link.index + channel] = calibrate(
+                    raw, pedestal, gain, settings.nsamples)
+        self.energies[frame] = energy
+        self.released[frame] = (cycle, flag)
+        self.counters.add(regs.RELEASED_COUNT, cycle)
+        if flag:
+            self.counters.add(regs.ALIGN_ERROR_COUNT, cycle, cycle + 4)
+            self.irq(regs.IRQ_ALIGN_ERROR, cycle, cycle + 4)
+        self.energies.pop(frame - 2 * EVAL_OFFSET - 4, None)
+
+        # Close a commit
+        if self.pending is not None and self.pending.done is None and frame >= self.pending.frame + COMMIT_HOLD:
+            self.pending.done = cycle
+            self.irq(regs.IRQ_COMMIT_DONE, cycle)
+
+        # Evaluate the candidate four frames back
+        candidate = frame - EVAL_OFFSET
+        if candidate in self.released:
+            self.evaluate(cycle, candidate)
+
+        # Write the records of the frame 30 back
+        self.write_ring(cycle, frame - WORD_READY_FRAMES)
+
+    # Clusters, singles and the trigger word of one frame
+    def evaluate(self, cycle, frame):
+        b = self.build
+        settings = self.settings_for(frame)
+        window = min(settings.hit_window, 4)
+        align_error = 0
+        for f in range(frame - window, frame + window + 1):
+            if f in self.released and self.released[f][1]:
+                align_error = 1
+        seeds = find_seeds(b, self.energies, frame, window, settings.seed_threshold)
+        halves, excess = compact(b, seeds, frame, align_error)
+        slack = (cycle, cycle + PIPELINE_SLACK)
+        for top, address in ((0, regs.OVERFLOW_BOTTOM), (1, regs.OVERFLOW_TOP)):
+            if excess[top]:
+                self.counters.add(address, *slack, count=excess[top])
+                self.counters.add(regs.OVERFLOW_FRAMES, *slack)
+                self.irq(regs.IRQ_OVERFLOW, *slack)
+
+        # Singles
+        records = [cluster_record(b, c) for c in halves[1]] + [cluster_record(b, c) for c in halves[0]]
+        sources = [0] * 17
+        for i, config in enumerate(settings.singles):
+            for top in (1, 0):
+                if not config["ctrl"] & 1:
+                    continue
+                for slot, cluster in enumerate(halves[top]):
+                    bits, passed = single_decisions(b, config, cluster)
+                    if passed:
+                        sources[i if top else 4 + i] = 1
+                        records.append(single_record(i, top, bits, slot, frame, cluster.align_error))
+                        break
+        self.pending_records[frame] = records
+
+        # Clear prescalers at every commit frame
+        for commit in self.commits:
+            if (self.last_candidate is None or commit.frame > self.last_candidate) and commit.frame <= frame:
+                self.prescale_count = [0] * TRIG_BITS
+        self.last_candidate = frame
+
+        # Trigger word with prescale
+        word = 0
+        delay = self.settings_for(frame, strict=True).align_delay
+        ready = self.frame_cycle(frame + delay + WORD_READY_FRAMES, 1)
+        for bit in range(TRIG_BITS):
+            source = settings.trig_map[bit]
+            if source > 16 or not sources[source]:
+                continue
+            self.counters.add(regs.TRIG_RAW_COUNT + 4 * bit, cycle, ready)
+            factor = settings.prescale[bit]
+            if factor == 0:
+                continue
+            self.prescale_count[bit] += 1
+            if self.prescale_count[bit] >= factor:
+                self.prescale_count[bit] = 0
+                word |= 1 << bit
+                self.counters.add(regs.TRIG_OUT_COUNT + 4 * bit, cycle, ready)
+        latency = settings.latency
+        if latency >= delay + WORD_READY_FRAMES + 1:
+            leave, late = self.frame_cycle(frame + latency, 0), 0
+        else:
+            leave, late = self.frame_cycle(frame + delay + WORD_READY_FRAMES + 1, 1), 1
+        self.trig_schedule.setdefault(leave, []).append((frame, word, late))
+
+    # Trigger word port
+    def send_words(self, cycle):
+        words = self.trig_schedule.pop(cycle, [])
+        if not words or not self.trig_out_en:
+            return
+        if len(words) > 1:
+            raise AmbiguousStimulus(f"two trigger words are due in cycle {cycle}")
+        frame, word, late = words[0]
+        if not late and self.superseded(frame, cycle):
+            return
+        self.trig_words.append((cycle, frame & 0xFFFF, word, late))
+        self.counters.add(regs.TRIG_SENT_COUNT, cycle)
+        if late:
+            self.counters.add(regs.TRIG_LATE_COUNT, cycle)
+            self.irq(regs.IRQ_LATE_WORD, cycle)
+
+    # Lowered latency drops old words due at or after C + LATENCY
+    def superseded(self, frame, cycle):
+        due = self.sync_frame + (cycle - self.sync_cycle) // 2
+        for commit in self.commits:
+            if commit.frame > frame and due >= commit.frame + commit.settings.latency:
+                return True
+        return False
+
+    # Record ring and frame index
+    def write_ring(self, cycle, frame):
+        if frame < self.sync_frame:
+            self.ring_frames[frame] = (self.ring_position, [], cycle, False)
+            self.written_order.append(frame)
+            return
+        if frame not in self.released:
+            return
+        words = self.pending_records.pop(frame, [])
+        self.ring_frames[frame] = (self.ring_position, words, cycle, True)
+        self.written_order.append(frame)
+        self.ring_position += len(words)
+
+    # L1 accept queue
+    def accept(self, cycle, frame16):
+        if not self.synced:
+            raise AmbiguousStimulus(f"L1 accept in cycle {cycle} before sync")
+        frame = self.counter + ((frame16 - self.counter + 0x8000) & 0xFFFF) - 0x8000
+        depth = self.build.l1a_depth
+        fast = sum(1 for a in self.queue if a.fast_start is None or a.fast_start >= cycle)
+        slow = sum(1 for a in self.queue if a.slow_end is None or a.slow_end >= cycle)
+        if (fast >= depth) != (slow >= depth):
+            raise AmbiguousStimulus(f"L1 accept in cycle {cycle} may or may not find the queue full")
+        if fast >= depth:
+            self.drops.append(cycle)
+            self.counters.add(regs.L1A_DROP_COUNT, cycle, cycle + 2)
+            self.irq(regs.IRQ_L1A_DROPPED, cycle, cycle + 2)
+            return
+        self.queue.append(Accept(frame, cycle))
+
+    def serve(self, cycle):
+        fast = next((a for a in self.queue if a.fast_start is None), None)
+        if fast is not None and self.event_ready(fast, cycle) and cycle > max(self.fast_free, fast.arrival):
+            if fast.words is None:
+                self.build_event(fast)
+            fast.fast_start = cycle
+            fast.fast_end = cycle + len(fast.words) - 1
+            self.fast_free = fast.fast_end
+        slow = next((a for a in self.queue if a.slow_start is None), None)
+        if (slow is not None and slow.fast_start is not None
+                and cycle >= max(self.slow_free, slow.arrival, slow.fast_start) + SLOW_START):
+            factor = -(-SLOW_WORD_PERCENT // max(100 - self.stim.backpressure, 1))
+            slow.slow_start = cycle
+            slow.slow_end = cycle + factor * len(slow.words) + SLOW_START
+            self.slow_free = slow.slow_end
+            self.finish_event(slow)
+        self.queue = [a for a in self.queue if a.slow_end is None or a.slow_end >= cycle]
+
+    def event_ready(self, accept, cycle):
+        last = accept.frame + self.settings_for(accept.frame).after
+        return last in self.ring_frames and self.ring_frames[last][2] < cycle
+
+    def build_event(self, accept):
+        b = self.build
+        frame = accept.frame
+        settings = self.settings_for(frame)
+        records = []
+        for f in range(frame - settings.before, frame + settings.after + 1):
+            entry = self.ring_frames.get(f)
+            if entry is None:
+                continue
+            if not entry[3]:
+                accept.lossy = True
+            records.extend(entry[1])
+        if frame - settings.before < self.sync_frame:
+            accept.lossy = True
+        truncated = len(records) > settings.word_limit
+        records = records[:settings.word_limit]
+        seeds = [cluster_seed_from_record(b, w) for w in records if w >> 55 == TYPE_CLUSTER]
+        masks = mask_words(b, seeds)
+        accept.number = self.event_number
+        self.event_number += 1
+        accept.settings = settings
+        accept.truncated = truncated
+        count = len(records) + len(masks) + 2
+        accept.body = records + masks
+        accept.words = [None] * count
+
+    def finish_event(self, accept):
+        previous_fast = self.last_fast_start
+        previous_slow = self.last_slow_start
+        fast_flag = any(previous_fast < d < accept.fast_start for d in self.drops)
+        slow_flag = any(previous_slow < d < accept.slow_start for d in self.drops)
+        if any(accept.fast_start <= d <= accept.slow_start for d in self.drops):
+            raise AmbiguousStimulus(
+                f"an accept dropped in cycle {accept.fast_start} to {accept.slow_start} may or may not "
+                f"flag event {accept.number}")
+        self.last_fast_start = accept.fast_start
+        self.last_slow_start = accept.slow_start
+        dropped = 1 if (fast_flag or slow_flag) else 0
+        s = accept.settings
+        count = len(accept.words)
+        accept.words = ([header_word(dropped, accept.number, accept.frame, s.before, s.after)]
+                        + accept.body
+                        + [trailer_word(int(accept.truncated), 0, dropped, accept.frame, count)])
+        window = (accept.fast_start, accept.slow_end)
+        self.counters.add(regs.EVENT_COUNT, *window)
+        if accept.truncated:
+            self.counters.add(regs.TRUNC_COUNT, *window)
+            self.irq(regs.IRQ_TRUNCATED, *window)
+        self.check_overwrite(accept)
+        self.events.append(accept)
+
+    def check_overwrite(self, accept):
+        """Mark an event lossy when the writer may reach its words before it is read"""
+        b = self.build
+        frames_per_event = accept.slow_end - accept.fast_start
+        first = accept.frame - accept.settings.before
+        if first in self.ring_frames:
+            position = self.ring_frames[first][0]
+            written = len(self.written_order) - self.written_order.index(first)
+            reach = self.ring_position + (8 + 2 * b.num_singles) * (frames_per_event // 2 + 2)
+            if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
+                accept.lossy = True
+
+    def check_events_done(self, cycles):
+        for accept in self.queue + self.events:
+            if accept.slow_end is None or accept.slow_end >= cycles:
+                raise AmbiguousStimulus(
+                    f"the event for the accept in cycle {accept.arrival} may not be finished by "
+                    f"cycle {cycles}")
+
+    def check_reset(self, cycle):
+        for accept in self.queue:
+            started = accept.fast_start is not None
+            if started and (accept.slow_end is None or accept.slow_end >= cycle):
+                raise AmbiguousStimulus(f"an event may still be in progress at the reset in cycle {cycle}")
+            if not started:
+                raise AmbiguousStimulus(f"an accept is still queued at the reset in cycle {cycle}")
+
+    # Register reads
+    def read_value(self, address, cycle):
+        """Value seen in the cycle, or None when it is not exactly known"""
+        kind = self.regmap.kind(address)
+        b = self.build
+        if kind is None:
+            return None
+        if address == regs.ID:
+            return ID_VALUE
+        if address == regs.BUILD_REG:
+            return b.build_register
+        if address == regs.CTRL:
+            return self.trig_out_en
+        if address in (regs.COMMIT, regs.MON_CTRL):
+            return 0
+        if address == regs.COMMIT_STATUS:
+            pending = int(self.is_pending(cycle))
+            return pending | int(self.refused) << 1 | (self.commit_frame & 0xFFFF) << 16
+        if address == regs.FRAME:
+            if not self.synced:
+                return 0
+            return (self.counter & 0xFFFF) | (self.released_up_to & 0xFFFF) << 16
+        if address == regs.SYNC_STATUS:
+            return int(self.synced) | int(self.mismatch) << 1 | (self.sync_frame & 0xFFFF) << 16
+        if address == regs.IRQ_STATUS:
+            return self.irq_status(cycle)
+        if address == regs.IRQ_MASK:
+            return self.irq_mask
+        if regs.LINK_LOCKED <= address < regs.LINK_LOCKED + 4 * self.regmap.locked_words:
+            word = (address - regs.LINK_LOCKED) // 4
+            value = 0
+            for link in self.links[32 * word:32 * word + 32]:
+                if any(cycle - 12 <= c <= cycle + 2 for c in link.lock_changes):
+                    return None
+                value |= int(link.locked) << (link.index - 32 * word)
+            return value
+        if kind == "shadow":
+            return self.shadow["regs"][address]
+        if kind == "table":
+            entry = (address - regs.CAL_TABLE) // 4
+            return self.shadow["cal"].get(entry)
+        if kind == "counter":
+            if self.snapshot_cycle is None:
+                return 0
+            value, certain = self.counters.value(address, self.snapshot_cycle)
+            return value if certain else None
+        return None
+
+    def irq_status(self, cycle):
+        value = 0
+        for bit in range(8):
+            clear = max((c for b, c in self.irq_clears if b == bit and c < cycle), default=0)
+            certain_set = False
+            maybe_set = False
+            for b, first, last in self.irq_events:
+                if b != bit:
+                    continue
+                if first >= clear and last < cycle:
+                    certain_set = True
+                elif last >= clear and first < cycle:
+                    maybe_set = True
+            if certain_set:
+                value |= 1 << bit
+            elif maybe_set:
+                return None
+        return value
+
+    def finish_read(self, transfer, access):
+        address = transfer.address
+        kind = self.regmap.kind(address)
+        if kind is None:
+            transfer.error = 1
+            transfer.expect = "-"
+            return
+        transfer.error = 0
+        value = self.read_value(address, access)
+        if value is None or value != transfer.setup_value:
+            transfer.expect = "-"
+        else:
+            transfer.expect = f"{value:08x}"
+
+    # Register writes at the end of the access phase
+    def write(self, transfer, cycle):
+        address = transfer.address
+        kind = self.regmap.kind(address)
+        data = transfer.data
+        pending = self.is_pending(cycle)
+        transfer.expect = "-"
+        error = (kind in (None, "ro", "counter") or transfer.strobe != 0xF
+                 or (kind in ("shadow", "table") and pending)
+                 or (address == regs.COMMIT and data & 1 and pending))
+        transfer.error = int(error)
+        if error:
+            return
+        if kind == "shadow":
+            self.shadow["regs"][address] = data & self.regmap.mask(address)
+        elif kind == "table":
+            entry = (address - regs.CAL_TABLE) // 4
+            self.shadow["cal"][entry] = data
+            self.cal_data[entry] = data
+        elif address == regs.CTRL:
+            value = data & 1
+            if value != self.trig_out_en and self.trig_schedule.get(cycle):
+                raise AmbiguousStimulus(f"CTRL changes in cycle {cycle}, in which a trigger word is due")
+            self.trig_out_en = value
+        elif address == regs.IRQ_MASK:
+            self.irq_mask = data & 0xFF
+        elif address == regs.IRQ_STATUS:
+            for bit in range(8):
+                if data >> bit & 1:
+                    self.irq_clears.append((bit, cycle))
+        elif address == regs.MON_CTRL:
+            if data & 3:
+                if not self.synced:
+                    raise AmbiguousStimulus(f"MON_CTRL written in cycle {cycle} before sync")
+                self.snapshot_request = (bool(data & 1), bool(data & 2))
+                if transfer.cycle == self.stim.cycles:
+                    self.final_snapshot = "requested"
+        elif address == regs.COMMIT and data & 1:
+            self.request_commit(cycle)
+
+    def is_pending(self, cycle):
+        """PENDING as seen in the cycle, still set in the cycle in which it clears"""
+        return self.pending is not None and (self.pending.done is None or cycle <= self.pending.done)
+
+    def request_commit(self, cycle):
+        active = self.active_settings()
+        shadow = self.shadow["regs"]
+        if self.trig_out_en and (shadow[regs.ALIGN_DELAY] != active.align_delay
+                                 or shadow[regs.LATENCY] != active.latency):
+            self.refused = True
+            self.irq(regs.IRQ_COMMIT_REFUSED, cycle)
+            return
+        if self.release_cycle:
+            raise AmbiguousStimulus(f"COMMIT written in cycle {cycle}, in which a frame is released")
+        if not self.synced:
+            raise AmbiguousStimulus(f"COMMIT written in cycle {cycle} before sync")
+        frame = self.released_up_to + COMMIT_LEAD
+        config = regs.copy_config(self.shadow)
+        commit = Commit(frame, config, Settings(self.build, config), cycle)
+        self.commits.append(commit)
+        self.pending = commit
+        self.refused = False
+        self.commit_frame = frame
+        self.log(f"commit in cycle {cycle} for frame {frame}")
+
+
+# File input and output
+def read_lines(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                yield line.split()
+
+
+def read_stimulus(folder):
+    params = {k: v for k, v in read_lines(os.path.join(folder, "params.txt"))}
+    if "CYCLES" not in params:
+        raise SystemExit(f"model: {folder}/params.txt has no CYCLES")
+    stim = Stimulus(int(params["CYCLES"]), int(params.get("SEED", 1)), int(params.get("BACKPRESSURE", 0)))
+    stim.links = [(int(c), int(l), int(r, 16)) for c, l, r in read_lines(os.path.join(folder, "links.txt"))]
+    stim.sync = [(int(c), int(f)) for c, f in read_lines(os.path.join(folder, "sync.txt"))]
+    stim.resets = [(int(c), int(n)) for c, n in read_lines(os.path.join(folder, "reset.txt"))]
+    stim.l1a = [(int(c), int(f)) for c, f in read_lines(os.path.join(folder, "l1a.txt"))]
+    for fields in read_lines(os.path.join(folder, "apb.txt")):
+        strobe = int(fields[5], 16) if len(fields) > 5 else 0xF
+        stim.apb.append(Transfer(int(fields[0]), fields[1] == "W", int(fields[2], 16), 0 if fields[3] == "-" else int(fields[3], 16),
+                                 fields[3], int(fields[4]), strobe))
+    return stim
+
+
+def write_expected(model, folder):
+    with open(os.path.join(folder, "expect_trig.txt"), "w") as handle:
+        for cycle, frame, word, late in model.trig_words:
+            handle.write(f"{cycle} {frame} {word:08x} {late}\n")
+    with open(os.path.join(folder, "expect_events.txt"), "w") as handle:
+        for event in model.events:
+            handle.write(f"{event.number} {int(event.lossy)}\n")
+            for word in event.words:
+                handle.write(f"{word:016x}\n")
+            handle.write("END\n")
+    with open(os.path.join(folder, "expect_counters.txt"), "w") as handle:
+        for address in model.regmap.counters:
+            handle.write(f"{address:04x} {model.final_counters[address]:08x}\n")
+
+
+def format_apb(transfers):
+    lines = []
+    for t in transfers:
+        line = f"{t.cycle} {'W' if t.write else 'R'} {t.address:04x} "
+        line += f"{t.data:08x}" if t.write else t.expect
+        line += f" {t.error}"
+        if t.strobe != 0xF:
+            line += f" {t.strobe:x}"
+        lines.append(line)
+    return lines
+
+
+def run_model(build_name, stim, verbose=True):
+    model = Model(BUILDS[build_name], stim, verbose)
+    model.run()
+    return model
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Thame-CTP reference model")
+    parser.add_argument("--build", required=True, choices=sorted(BUILDS))
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    stim = read_stimulus(args.dir)
+    expected = [(t.expect, t.error) for t in stim.apb]
+    try:
+        model = run_model(args.build, stim)
+    except AmbiguousStimulus as error:
+        print(f"model: stimulus outcome is not defined: {error}")
+        return 1
+    failures = 0
+    for transfer, (expect, error) in zip(model.apb_results, expected):
+        if transfer.write:
+            continue
+        if expect != "-" and transfer.expect != expect:
+            print(f"model: apb.txt read in cycle {transfer.cycle} of {transfer.address:04x} expects "
+                  f"{expect}, the model gives {transfer.expect}")
+            failures += 1
+    for transfer, (expect, error) in zip(model.apb_results, expected):
+        if transfer.error != error:
+            print(f"model: apb.txt transfer in cycle {transfer.cycle} expects PSLVERR {error}, "
+                  f"the model gives {transfer.error}")
+            failures += 1
+    write_expected(model, args.dir)
+    print(f"model: wrote {len(model.trig_words)} trigger words, {len(model.events)} events and "
+          f"{len(model.final_counters)} counters to {args.dir}")
+    if failures:
+        print(f"model: {failures} apb.txt expectations disagree with the model")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -288,6 +288,32 @@ module tb_top;
     end
   end
 
+  // Measure late words against the releases of their frame and of frame + 4
+  // A late word leaves as soon as it is ready, so these are bounds on the trigger latency.
+  int release_cycle[int];
+  int late_after_frame = -1;
+  int late_after_close = -1;
+  int late_measured = 0;
+
+  always @(posedge clk) begin
+    int frame;
+    if (rst_n && u_dut.u_timebase.o_rel_valid) begin
+      release_cycle[int'(u_dut.u_timebase.o_rel_frame)] = cycle;
+    end
+    if (rst_n && trig_valid && trig_late) begin
+      frame = int'(trig_frame);
+      if (release_cycle.exists(frame) && release_cycle.exists((frame + 4) % 65536)) begin
+        late_measured++;
+        late_after_frame = max_int(late_after_frame, cycle - release_cycle[frame]);
+        late_after_close = max_int(late_after_close, cycle - release_cycle[(frame+4)%65536]);
+      end
+    end
+  end
+
+  function automatic int max_int(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
   // End the run when every check is done, or at the watchdog
   initial begin
     bit watchdog;
@@ -327,6 +353,11 @@ module tb_top;
     end
     if (total_passed() + total_failed() == 0) item_fail(ITEM_RUN, "nothing was checked");
 
+    if (late_measured > 0) begin
+      $display(
+          "measure: %0d late words, each left at most %0d cycles after its frame's release and %0d after the release of frame + 4",
+          late_measured, late_after_frame, late_after_close);
+    end
     $display("result: %s", tally_text());
     $display("%0d passed, %0d failed", total_passed(), total_failed());
     if (total_failed() > 0) $fatal(1, "test failed");

@@ -21,6 +21,9 @@ SV_FILES = $(shell find rtl dv -name '*.sv' | sort)
 # Tests, one folder under dv/ per line
 TESTS += unit/fifo
 TESTS += unit/ram
+TESTS += unit/single
+TESTS += unit/trig_out
+TESTS += unit/readout
 
 # Modules that start a test from a random state
 RANDOM_START.fifo := tct_fifo

@@ -1,0 +1,15 @@
+-F ../../../rtl/sim_models.f
+../../../rtl/tct_pkg.sv
+../../../rtl/tct_ram_1p.sv
+../../../rtl/tct_ram_1r1w.sv
+../../../rtl/tct_fifo.sv
+../../../rtl/tct_readout_pkg.sv
+../../../rtl/tct_readout_ring.sv
+../../../rtl/tct_readout_writer.sv
+../../../rtl/tct_readout_queue.sv
+../../../rtl/tct_readout_mask.sv
+../../../rtl/tct_readout_gather.sv
+../../../rtl/tct_readout_reader.sv
+../../../rtl/tct_readout.sv
+tct_readout_ref_pkg.sv
+tb_tct_readout.sv

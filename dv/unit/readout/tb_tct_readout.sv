@@ -1,0 +1,745 @@
+// Readout unit test
+
+module tb_tct_readout;
+  import tct_pkg::*;
+  import tct_readout_ref_pkg::*;
+
+  localparam int MAX_REPORTS = 30;
+  localparam int RESET_CYCLES = 4;
+  localparam int ALIGN = 48;
+  localparam int LATENCY = 256;
+  localparam int CLUSTER_DELAY = 9;
+  localparam int SINGLE_DELAY = 12;
+
+  typedef struct {
+    frame_t                  frame;
+    logic                    top;
+    logic [MAX_CLUSTERS-1:0] valid;
+    record_t                 records[MAX_CLUSTERS];
+  } cluster_in_t;
+
+  typedef struct {
+    frame_t                 frame;
+    logic                   top;
+    logic [NUM_SINGLES-1:0] fire;
+    record_t                records[NUM_SINGLES];
+  } single_in_t;
+
+  // Accept modes: exact, gaps allowed with DATA_LOST, window gone from the index
+  typedef enum int {
+    EXACT,
+    LOSSY,
+    EXPIRED
+  } accept_mode_e;
+
+  typedef struct {
+    frame_t       frame;
+    accept_mode_e mode;
+  } accept_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic phase = 1'b1;
+  frame_t counter = '1;
+  logic rel_valid = 1'b0;
+  frame_t rel_frame = '0;
+  logic synced = 1'b0;
+  logic cluster_valid = 1'b0;
+  frame_t cluster_frame = '0;
+  logic cluster_top = 1'b0;
+  logic [MAX_CLUSTERS-1:0] cluster_rec_valid = '0;
+  record_t [MAX_CLUSTERS-1:0] cluster_rec = '0;
+  logic single_valid = 1'b0;
+  frame_t single_frame = '0;
+  logic single_top = 1'b0;
+  logic [NUM_SINGLES-1:0] single_fire = '0;
+  record_t [NUM_SINGLES-1:0] single_rec = '0;
+  logic l1a_valid = 1'b0;
+  frame_t l1a_frame = '0;
+  logic busy;
+  logic axis_tvalid;
+  logic [63:0] axis_tdata;
+  logic axis_tlast;
+  logic axis_tready = 1'b1;
+  cfg_t cfg = '0;
+  logic commit_pending = 1'b0;
+  frame_t commit_frame = '0;
+  logic mon_snapshot = 1'b0;
+  logic mon_clear = 1'b0;
+  logic [APB_ADDR_W-1:0] mon_addr = '0;
+  logic [APB_DATA_W-1:0] mon_rdata;
+  logic drop_event;
+  logic trunc_event;
+
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int reset_count = 0;
+  frame_t next_release = '0;
+  logic sync_request = 1'b0;
+  frame_t sync_value = '0;
+  cluster_in_t cluster_queue[longint];
+  single_in_t single_queue[longint];
+  frame_data pending_frames[frame_t];
+  frame_data written[frame_t];
+  logic released[frame_t];
+  accept_t accepts[$];
+  logic accept_request = 1'b0;
+  frame_t accept_frame = '0;
+  accept_mode_e accept_mode = EXACT;
+  logic snapshot_request = 1'b0;
+  logic drop_since_event = 1'b0;
+  int event_number = 0;
+  int ready_percent = 100;
+  int records_percent = 50;
+  logic heavy = 1'b0;
+  logic commit_request = 1'b0;
+  longint pending_clear_cycle = -1;
+  int before_frames = 2;
+  int after_frames = 2;
+  int word_limit = 4095;
+  logic [APB_DATA_W-1:0] count_events = '0;
+  logic [APB_DATA_W-1:0] count_drops = '0;
+  logic [APB_DATA_W-1:0] count_trunc = '0;
+  int drop_events = 0;
+  int trunc_events = 0;
+  int events_seen = 0;
+  int lost_events = 0;
+  record_t stream[$];
+  logic stall_previous = 1'b0;
+  logic [64:0] stall_word = '0;
+
+  always #1 clk = ~clk;
+
+  tct_readout u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_phase            (phase),
+      .i_frame            (counter),
+      .i_rel_valid        (rel_valid),
+      .i_rel_frame        (rel_frame),
+      .i_synced           (synced),
+      .i_cluster_valid    (cluster_valid),
+      .i_cluster_frame    (cluster_frame),
+      .i_cluster_top      (cluster_top),
+      .i_cluster_rec_valid(cluster_rec_valid),
+      .i_cluster_rec      (cluster_rec),
+      .i_single_valid     (single_valid),
+      .i_single_frame     (single_frame),
+      .i_single_top       (single_top),
+      .i_single_fire      (single_fire),
+      .i_single_rec       (single_rec),
+      .i_l1a_valid        (l1a_valid),
+      .i_l1a_frame        (l1a_frame),
+      .o_busy             (busy),
+      .o_axis_tvalid      (axis_tvalid),
+      .o_axis_tdata       (axis_tdata),
+      .o_axis_tlast       (axis_tlast),
+      .i_axis_tready      (axis_tready),
+      .i_cfg              (cfg),
+      .i_commit_pending   (commit_pending),
+      .i_commit_frame     (commit_frame),
+      .i_mon_snapshot     (mon_snapshot),
+      .i_mon_clear        (mon_clear),
+      .i_mon_addr         (mon_addr),
+      .o_mon_rdata        (mon_rdata),
+      .o_drop_event       (drop_event),
+      .o_trunc_event      (trunc_event)
+  );
+
+  // Count one check
+  function automatic void check(logic ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_REPORTS) begin
+        $display("FAIL cycle %0d (counter %0d): %s", cycle, counter, what);
+      end
+    end
+  endfunction
+
+  function automatic int edge_col();
+    int cols[6] = '{0, 1, 2, COLS - 3, COLS - 2, COLS - 1};
+    return ($urandom_range(1, 0) == 0) ? cols[$urandom_range(5, 0)] : $urandom_range(COLS - 1, 0);
+  endfunction
+
+  function automatic int edge_row(logic top);
+    int low;
+    low = top ? HALF_ROWS : 0;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: return low;
+      1: return low + HALF_ROWS - 1;
+      2: return top ? low + 1 : low + HALF_ROWS - 2;
+      default: return low + $urandom_range(HALF_ROWS - 1, 0);
+    endcase
+  endfunction
+
+  // Records of frame X-4, delivered like compact and singles do
+  function automatic void make_frame(frame_t frame);
+    frame_data data;
+    data = new();
+    for (int half = 0; half < 2; half++) begin
+      cluster_in_t clusters;
+      int count;
+      clusters.frame = frame;
+      clusters.top = (half == 0);
+      count = heavy ? MAX_CLUSTERS :
+          (($urandom_range(99, 0) < records_percent) ? $urandom_range(MAX_CLUSTERS, 1) : 0);
+      clusters.valid = MAX_CLUSTERS'((1 << count) - 1);
+      for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+        clusters.records[slot] = cluster_word(
+            edge_col(),
+            edge_row(
+                clusters.top
+            ),
+            $urandom_range(
+                8191, 0
+            ),
+            $urandom_range(
+                9, 1
+            ),
+            frame,
+            1'($urandom()),
+            1'($urandom())
+        );
+        if (clusters.valid[slot]) data.words.push_back(clusters.records[slot]);
+      end
+      cluster_queue[cycle+CLUSTER_DELAY+half] = clusters;
+    end
+    for (int half = 0; half < 2; half++) begin
+      single_in_t singles;
+      singles.frame = frame;
+      singles.top   = (half == 0);
+      for (int i = 0; i < NUM_SINGLES; i++) begin
+        singles.fire[i] = heavy || ($urandom_range(99, 0) < records_percent / 2);
+        singles.records[i] = {9'h0D3, 3'(i), singles.top, 19'($urandom()), 16'($urandom()), frame};
+      end
+      single_queue[cycle+SINGLE_DELAY+half] = singles;
+    end
+
+    // Ring order: top clusters, bottom clusters, then each instance top and bottom
+    for (int i = 0; i < NUM_SINGLES; i++) begin
+      for (int half = 0; half < 2; half++) begin
+        single_in_t singles;
+        singles = single_queue[cycle+SINGLE_DELAY+half];
+        if (singles.fire[i]) data.words.push_back(singles.records[i]);
+      end
+    end
+    pending_frames[frame] = data;
+  endfunction
+
+  function automatic void on_release(frame_t frame);
+    frame_t final_frame;
+    released[frame] = 1'b1;
+    if (released.exists(frame_t'(frame - EVAL_OFFSET))) make_frame(frame_t'(frame - EVAL_OFFSET));
+    final_frame = frame_t'(frame - WORD_READY_FRAMES);
+    if (pending_frames.exists(final_frame)) begin
+      written[final_frame] = pending_frames[final_frame];
+      pending_frames.delete(final_frame);
+    end
+    if (written.exists(frame_t'(final_frame - 8000))) written.delete(frame_t'(final_frame - 8000));
+    if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD))
+      pending_clear_cycle = cycle + 1;
+  endfunction
+
+  // Expected event of the oldest accept
+  function automatic event_t expected_event();
+    event_t  wanted;
+    accept_t accept;
+    accept = accepts.pop_front();
+    wanted.frame = accept.frame;
+    wanted.mode = accept.mode;
+    wanted.dropped = drop_since_event;
+    wanted.before_frames = before_frames;
+    wanted.after_frames = after_frames;
+    wanted.truncated = 1'b0;
+    wanted.records = {};
+    for (int k = -before_frames; k <= after_frames; k++) begin
+      frame_t frame;
+      frame = frame_t'(accept.frame + k);
+      if (!written.exists(frame)) continue;
+      foreach (written[frame].words[i]) begin
+        if (wanted.records.size() < word_limit) wanted.records.push_back(written[frame].words[i]);
+        else wanted.truncated = 1'b1;
+      end
+    end
+    return wanted;
+  endfunction
+
+  // Compare one whole event with the model
+  function automatic void check_event(record_t words[$]);
+    event_t wanted;
+    record_t sent[$];
+    record_t header;
+    record_t trailer;
+    link_masks_t masks;
+    int position;
+    logic lost;
+    int mask_start;
+    if (accepts.size() == 0) begin
+      check(1'b0, $sformatf("event of %0d words without an accept", words.size()));
+      return;
+    end
+    wanted = expected_event();
+    events_seen++;
+    count_events++;
+    drop_since_event = 1'b0;
+    if (words.size() < 2 + MASK_WORDS) begin
+      check(1'b0, $sformatf("event of frame %0d has only %0d words", wanted.frame, words.size()));
+      return;
+    end
+    header = words[0];
+    trailer = words[words.size()-1];
+    mask_start = words.size() - 1 - MASK_WORDS;
+    for (int i = 1; i < mask_start; i++) sent.push_back(words[i]);
+    check(header == header_word(
+          wanted.dropped, event_number, wanted.frame, wanted.before_frames, wanted.after_frames),
+          $sformatf(
+          "header %016h, expected %016h",
+          header,
+          header_word(
+              wanted.dropped, event_number, wanted.frame, wanted.before_frames, wanted.after_frames
+          )
+          ));
+    event_number = (event_number + 1) % 65536;
+
+    // Records in order, none invented, gaps only with DATA_LOST
+    lost = 1'b0;
+    if (wanted.mode == EXPIRED) begin
+      check(sent.size() == 0 && trailer[53], $sformatf(
+            "event of frame %0d after its window left the index: %0d records, DATA_LOST %0d",
+            wanted.frame,
+            sent.size(),
+            trailer[53]
+            ));
+      if (trailer[53]) lost_events++;
+    end else if (wanted.mode == LOSSY) begin
+      position = 0;
+      foreach (sent[i]) begin
+        while (position < wanted.records.size() && wanted.records[position] != sent[i]) begin
+          position++;
+          lost = 1'b1;
+        end
+        check(position < wanted.records.size(), $sformatf(
+              "event of frame %0d: word %016h is not a record of its window in order",
+              wanted.frame,
+              sent[i]
+              ));
+        position++;
+      end
+      if (position < wanted.records.size()) lost = 1'b1;
+      check(!lost || trailer[53], $sformatf(
+            "event of frame %0d left out records without DATA_LOST", wanted.frame));
+      if (trailer[53]) lost_events++;
+    end else begin
+      check(sent.size() == wanted.records.size(), $sformatf(
+            "event of frame %0d: %0d records, expected %0d",
+            wanted.frame,
+            sent.size(),
+            wanted.records.size()
+            ));
+      foreach (sent[i]) begin
+        if (i < wanted.records.size()) begin
+          check(sent[i] == wanted.records[i], $sformatf(
+                "event of frame %0d record %0d: %016h, expected %016h",
+                wanted.frame,
+                i,
+                sent[i],
+                wanted.records[i]
+                ));
+        end
+      end
+    end
+
+    // Masks of the records actually sent
+    foreach (masks[l]) masks[l] = '0;
+    foreach (sent[i]) begin
+      if (sent[i][63:55] == 9'h0D2) add_mask(masks, sent[i]);
+    end
+    for (int w = 0; w < MASK_WORDS; w++) begin
+      check(words[mask_start+w] == mask_word(masks, w), $sformatf(
+            "event of frame %0d mask %0d: %016h, expected %016h",
+            wanted.frame,
+            w,
+            words[mask_start+w],
+            mask_word(
+                masks, w
+            )
+            ));
+    end
+
+    // Trailer
+    if (wanted.mode != EXACT) begin
+      check(trailer == trailer_word(1'b0, trailer[53], wanted.dropped, wanted.frame, words.size()),
+            $sformatf(
+            "event of frame %0d trailer %016h, expected %016h apart from DATA_LOST",
+            wanted.frame,
+            trailer,
+            trailer_word(
+                1'b0, trailer[53], wanted.dropped, wanted.frame, words.size()
+            )
+            ));
+    end else begin
+      check(trailer == trailer_word(
+            wanted.truncated, 1'b0, wanted.dropped, wanted.frame, words.size()), $sformatf(
+            "event of frame %0d trailer %016h, expected %016h",
+            wanted.frame,
+            trailer,
+            trailer_word(
+                wanted.truncated, 1'b0, wanted.dropped, wanted.frame, words.size()
+            )
+            ));
+    end
+    if (trailer[54] || trailer[53]) count_trunc++;
+  endfunction
+
+  function automatic cfg_t random_cfg();
+    logic [$bits(cfg_t)+31:0] noise;
+    for (int i = 0; i < $bits(cfg_t); i += 32) begin
+      noise[i+:32] = $urandom();
+    end
+    return cfg_t'(noise[$bits(cfg_t)-1:0]);
+  endfunction
+
+  // Drive one cycle and check its outputs
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+
+    // Time base
+    rel_valid = 1'b0;
+    if (!rst_n) begin
+      phase   = 1'b1;
+      counter = '1;
+    end else if (phase) begin
+      phase = 1'b0;
+      if (sync_request) begin
+        counter = sync_value;
+        synced = 1'b1;
+        next_release = sync_value;
+        sync_request = 1'b0;
+      end else begin
+        counter++;
+      end
+    end else begin
+      phase = 1'b1;
+    end
+
+    // Commit window
+    if (commit_pending && cycle == pending_clear_cycle) commit_pending = 1'b0;
+    if (!commit_pending && !commit_request) cfg = random_cfg();
+    if (commit_request && rst_n && synced && !phase) begin
+      commit_pending = 1'b1;
+      commit_frame   = frame_t'(next_release + COMMIT_LEAD);
+      commit_request = 1'b0;
+    end
+
+    // Monitor pulses
+    mon_snapshot = rst_n && !phase && snapshot_request;
+    mon_clear = 1'b0;
+    if (mon_snapshot) snapshot_request = 1'b0;
+
+    if (rst_n && synced && !phase && counter == frame_t'(next_release + ALIGN)) begin
+      rel_valid = 1'b1;
+      rel_frame = next_release;
+      on_release(next_release);
+      next_release++;
+    end
+
+    // Compact and singles streams
+    cluster_valid = 1'b0;
+    if (cluster_queue.exists(cycle)) begin
+      cluster_valid = rst_n;
+      cluster_frame = cluster_queue[cycle].frame;
+      cluster_top = cluster_queue[cycle].top;
+      cluster_rec_valid = cluster_queue[cycle].valid;
+      foreach (cluster_rec[i]) cluster_rec[i] = cluster_queue[cycle].records[i];
+      cluster_queue.delete(cycle);
+    end
+    single_valid = 1'b0;
+    if (single_queue.exists(cycle)) begin
+      single_valid = rst_n;
+      single_frame = single_queue[cycle].frame;
+      single_top   = single_queue[cycle].top;
+      single_fire  = single_queue[cycle].fire;
+      foreach (single_rec[i]) single_rec[i] = single_queue[cycle].records[i];
+      single_queue.delete(cycle);
+    end
+
+    // L1 accepts, dropped when the model queue is full
+    l1a_valid = 1'b0;
+    if (accept_request) begin
+      accept_t accept;
+      l1a_valid = 1'b1;
+      l1a_frame = accept_frame;
+      accept.frame = accept_frame;
+      accept.mode = accept_mode;
+      accept_request = 1'b0;
+      if (rst_n) accepts.push_back(accept);
+    end
+
+    axis_tready = $urandom_range(99, 0) < ready_percent;
+
+    @(posedge clk);
+    if (!rst_n) begin
+      reset_count++;
+      if (reset_count > 1) begin
+        check(!axis_tvalid && !busy, "o_axis_tvalid or o_busy during reset");
+      end
+      stream.delete();
+      stall_previous = 1'b0;
+    end else begin
+      reset_count = 0;
+
+      // A stalled word holds
+      if (stall_previous) begin
+        check(axis_tvalid && {axis_tlast, axis_tdata} == stall_word, "stalled word changed");
+      end
+      stall_previous = axis_tvalid && !axis_tready;
+      stall_word = {axis_tlast, axis_tdata};
+      if (axis_tvalid && axis_tready) begin
+        stream.push_back(axis_tdata);
+        if (axis_tlast) begin
+          check_event(stream);
+          stream.delete();
+        end
+      end
+      if (accepts.size() <= L1A_DEPTH - 6) check(!busy, "o_busy with the queue below its level");
+      if (drop_event) drop_events++;
+      if (trunc_event) trunc_events++;
+    end
+  endtask
+
+  task automatic run_cycles(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic run_frames(int frames);
+    run_cycles(2 * frames);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    synced = 1'b0;
+    commit_pending = 1'b0;
+    commit_request = 1'b0;
+    cluster_queue.delete();
+    single_queue.delete();
+    pending_frames.delete();
+    written.delete();
+    released.delete();
+    accepts.delete();
+    drop_since_event = 1'b0;
+    event_number = 0;
+    before_frames = 2;
+    after_frames = 2;
+    word_limit = 4095;
+    count_events = '0;
+    count_drops = '0;
+    count_trunc = '0;
+    drop_events = 0;
+    trunc_events = 0;
+    run_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic do_sync(frame_t value);
+    sync_value   = value;
+    sync_request = 1'b1;
+    while (sync_request) step();
+  endtask
+
+  // Keep the queue below the busy level, so no accept is dropped
+  task automatic accept(frame_t frame, accept_mode_e mode);
+    while (accepts.size() >= L1A_DEPTH - 6) step();
+    accept_now(frame, mode);
+  endtask
+
+  task automatic accept_now(frame_t frame, accept_mode_e mode);
+    accept_frame = frame;
+    accept_mode = mode;
+    accept_request = 1'b1;
+    step();
+  endtask
+
+  // Wait until every accepted event has left
+  task automatic drain(int limit_cycles);
+    int waited;
+    waited = 0;
+    while ((accepts.size() > 0 || stream.size() > 0) && waited < limit_cycles) begin
+      step();
+      waited++;
+    end
+    check(accepts.size() == 0 && stream.size() == 0, $sformatf(
+          "%0d events still outstanding after %0d cycles", accepts.size(), limit_cycles));
+  endtask
+
+  task automatic commit(int before_value, int after_value, int limit_value);
+    drain(20000);
+    cfg.readout.before_frames = WINDOW_W'(before_value);
+    cfg.readout.after_frames = WINDOW_W'(after_value);
+    cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
+    commit_request = 1'b1;
+    while (commit_request) step();
+    while (commit_pending) step();
+    run_frames(40);
+    before_frames = before_value;
+    after_frames = after_value;
+    word_limit = limit_value;
+  endtask
+
+  // Snapshot between events, then read the readout counters
+  task automatic read_counters();
+    logic [APB_DATA_W-1:0] expected[3];
+    drain(20000);
+    run_cycles(20);
+    snapshot_request = 1'b1;
+    while (snapshot_request) step();
+    expected = '{count_events, count_drops, count_trunc};
+    for (int k = 0; k < 3; k++) begin
+      mon_addr = MON_READOUT_BASE + APB_ADDR_W'(4 * k);
+      step();
+      step();
+      check(mon_rdata == expected[k], $sformatf(
+            "counter %04h read %0d, expected %0d", mon_addr, mon_rdata, expected[k]));
+      mon_addr = '0;
+      step();
+    end
+    check(drop_events == int'(count_drops) && trunc_events == int'(count_trunc), $sformatf(
+          "%0d drop and %0d truncation pulses, expected %0d and %0d",
+          drop_events,
+          trunc_events,
+          count_drops,
+          count_trunc
+          ));
+  endtask
+
+  task automatic report(string section);
+    $display("%s: %0d passed, %0d failed so far, %0d events, %0d with DATA_LOST", section, passed,
+             failed, events_seen, lost_events);
+  endtask
+
+  // Random accepts, with windows across the frame-number wrap
+  task automatic test_events();
+    ready_percent = 70;
+    run_cycles(21);
+    do_sync(frame_t'(65300));
+    while (counter != 300) step();
+    for (frame_t frame = 65532; frame != 4; frame++) begin
+      accept(frame, EXACT);
+    end
+    for (int i = 0; i < 120; i++) begin
+      run_frames($urandom_range(6, 0));
+      accept(frame_t'(counter - LATENCY - $urandom_range(200, 0)), EXACT);
+    end
+    drain(20000);
+    read_counters();
+    report("events across the wrap");
+  endtask
+
+  // Window sizes and the word limit, one step either side of the record count
+  task automatic test_word_limit();
+    int limits[5] = '{0, 1, 5, 12, 4095};
+    foreach (limits[i]) begin
+      commit($urandom_range(4, 0), $urandom_range(4, 0), limits[i]);
+      for (int k = 0; k < 40; k++) begin
+        run_frames($urandom_range(4, 0));
+        accept(frame_t'(counter - LATENCY - $urandom_range(100, 0)), EXACT);
+      end
+    end
+    commit(2, 2, 4095);
+    read_counters();
+    report("word limit");
+  endtask
+
+  // Accepts for frames not yet written fill the queue
+  task automatic test_queue_full();
+    frame_t frame;
+    ready_percent = 100;
+    drain(20000);
+    frame = frame_t'(next_release + 40);
+    for (int k = 1; k <= L1A_DEPTH + 4; k++) begin
+      accept_now(frame_t'(frame + k), EXACT);
+      if (k > L1A_DEPTH) begin
+        void'(accepts.pop_back());
+        count_drops++;
+        drop_since_event = 1'b1;
+      end
+      run_cycles(3);
+      check(busy == (k >= L1A_DEPTH - 4), $sformatf("o_busy %0d with %0d accepts queued", busy, k));
+    end
+    drain(20000);
+    read_counters();
+    report("queue full");
+  endtask
+
+  // Stall longer than the ring in mid-event, and an accept that leaves the index
+  task automatic test_long_stall();
+    frame_t frame;
+    ready_percent = 100;
+    heavy = 1'b1;
+    run_frames(LATENCY);
+    frame = frame_t'(counter - LATENCY);
+    accept(frame, LOSSY);
+    accept(frame_t'(frame + 1), EXPIRED);
+    while (stream.size() < 3) step();
+    ready_percent = 0;
+    run_frames(RING_WORDS / 16 + 600);
+    ready_percent = 60;
+    drain(20000);
+    heavy = 1'b0;
+    check(lost_events >= 2, $sformatf("%0d events with DATA_LOST after the stall", lost_events));
+    report("long stall");
+  endtask
+
+  // Reset in mid-event, an accept in the first cycle after it, stale ring data never sent
+  task automatic test_reset();
+    frame_t start;
+    ready_percent = 30;
+    run_frames(100);
+    start = frame_t'(counter - 400);
+    accept(frame_t'(counter - LATENCY), EXACT);
+    accept(frame_t'(counter - LATENCY + 1), EXACT);
+    while (stream.size() < 4) step();
+    do_reset();
+    accept(frame_t'(start + 30), EXACT);
+    run_cycles(7);
+    ready_percent = 80;
+    do_sync(start);
+    run_frames(LATENCY);
+    drain(20000);
+    read_counters();
+    report("reset");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    // The simulator seed applies unless +seed=N is given
+    seed = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_tct_readout: %0d mask words", MASK_WORDS);
+    do_reset();
+
+    test_events();
+    test_word_limit();
+    test_queue_full();
+    test_long_stall();
+    test_reset();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) begin
+      $fatal(1, "tb_tct_readout: %0d checks failed", failed);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20_000_000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_tct_readout: timed out");
+  end
+
+endmodule

@@ -1,0 +1,696 @@
+// Trigger output unit test
+
+module tb_tct_trig_out;
+  import tct_pkg::*;
+  import tct_trig_ref_pkg::*;
+
+  localparam int MAX_REPORTS = 30;
+  localparam int RESET_CYCLES = 4;
+  localparam int QUIET_FRAMES = 8;
+
+  typedef struct {
+    frame_t                 frame;
+    logic                   top;
+    logic [NUM_SINGLES-1:0] fire;
+  } single_in_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic phase = 1'b1;
+  frame_t counter = '1;
+  logic rel_valid = 1'b0;
+  frame_t rel_frame = '0;
+  frame_t sync_frame = '0;
+  logic synced = 1'b0;
+  logic [ALIGN_W-1:0] align_delay = ALIGN_W'(48);
+  logic single_valid = 1'b0;
+  frame_t single_frame = '0;
+  logic single_top = 1'b0;
+  logic [NUM_SINGLES-1:0] single_fire = '0;
+  cfg_t cfg = '0;
+  logic commit_pending = 1'b0;
+  frame_t commit_frame = '0;
+  logic out_enable = 1'b0;
+  logic mon_snapshot = 1'b0;
+  logic mon_clear = 1'b0;
+  logic [APB_ADDR_W-1:0] mon_addr = '0;
+  logic trig_valid;
+  logic [TRIG_BITS-1:0] trig_word;
+  frame_t trig_frame;
+  logic trig_late;
+  logic late_event;
+  logic [APB_DATA_W-1:0] mon_rdata;
+
+  trig_ref model;
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int reset_count = 0;
+  frame_t next_release = '0;
+  int single_delay = 9;
+  logic sync_request = 1'b0;
+  frame_t sync_value = '0;
+  single_in_t single_queue[longint];
+  sources_t frame_sources[frame_t];
+  logic released[frame_t];
+  word_t expected[longint];
+  frame_t drop_frame = '0;
+  int drop_by = 0;
+  logic ambiguous[longint];
+  logic commit_request = 1'b0;
+  cfg_trig_t commit_trig;
+  int commit_latency = 256;
+  longint pending_clear_cycle = -1;
+  int source_percent = 50;
+  sources_t source_always = '0;
+  logic quiet = 1'b0;
+  frame_t quiet_start = '0;
+  logic snapshot_request = 1'b0;
+  logic clear_request = 1'b0;
+  logic snapshot_previous = 1'b0;
+  logic [APB_ADDR_W-1:0] mon_addr_previous = '0;
+  logic strict_read = 1'b0;
+  logic commit_hold = 1'b0;
+  logic saved_enable = 1'b0;
+  logic restore_enable = 1'b0;
+  int late_events = 0;
+  int late_words = 0;
+  int words_sent = 0;
+  int words_checked_bit[TRIG_BITS];
+  logic first_word_seen = 1'b0;
+  frame_t first_word_frame = '0;
+  frame_t last_commit_frame = '0;
+
+  // Late, sent, a gap in the map, other units and the last raw scaler
+  logic [APB_ADDR_W-1:0] mon_addr_list[6] = '{
+      16'h9100,
+      16'h9104,
+      16'h9108,
+      16'h9200,
+      16'h9300,
+      16'h907C
+  };
+
+  always #1 clk = ~clk;
+
+  tct_trig_out u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_phase         (phase),
+      .i_frame         (counter),
+      .i_rel_valid     (rel_valid),
+      .i_rel_frame     (rel_frame),
+      .i_sync_frame    (sync_frame),
+      .i_synced        (synced),
+      .i_align_delay   (align_delay),
+      .i_single_valid  (single_valid),
+      .i_single_frame  (single_frame),
+      .i_single_top    (single_top),
+      .i_single_fire   (single_fire),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_out_enable    (out_enable),
+      .i_mon_snapshot  (mon_snapshot),
+      .i_mon_clear     (mon_clear),
+      .i_mon_addr      (mon_addr),
+      .o_trig_valid    (trig_valid),
+      .o_trig_word     (trig_word),
+      .o_trig_frame    (trig_frame),
+      .o_trig_late     (trig_late),
+      .o_late_event    (late_event),
+      .o_mon_rdata     (mon_rdata)
+  );
+
+  // Count one check
+  function automatic void check(logic ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_REPORTS) begin
+        $display("FAIL cycle %0d (counter %0d phase %0d): %s", cycle, counter, phase, what);
+      end
+    end
+  endfunction
+
+  function automatic cfg_t random_cfg();
+    logic [$bits(cfg_t)+31:0] noise;
+    for (int i = 0; i < $bits(cfg_t); i += 32) begin
+      noise[i+:32] = $urandom();
+    end
+    return cfg_t'(noise[$bits(cfg_t)-1:0]);
+  endfunction
+
+  function automatic sources_t make_sources();
+    sources_t sources;
+    sources = '0;
+    if (quiet) return sources;
+    for (int i = 0; i < 2 * NUM_SINGLES; i++) begin
+      sources[i] = source_always[i] || ($urandom_range(99, 0) < source_percent);
+    end
+    return sources;
+  endfunction
+
+  function automatic void add_expected(longint leave, word_t word);
+    if (expected.exists(leave)) begin
+      ambiguous[leave] = 1'b1;
+    end
+    expected[leave] = word;
+  endfunction
+
+  // An on-time word of a frame before C is dropped when a lowered latency makes it due at or
+  // after counter frame C + LATENCY
+  function automatic bit superseded(frame_t frame);
+    int distance;
+    distance = int'(frame_t'(drop_frame - frame));
+    return drop_by > 0 && distance > 0 && distance < 32768 && drop_by >= distance;
+  endfunction
+
+  // Release frame X: singles of X-4 are scheduled and the word of X-30 is finalized
+  function automatic void on_release(frame_t frame);
+    frame_t source_frame;
+    frame_t final_frame;
+    sources_t sources;
+    single_in_t top_half;
+    single_in_t bottom_half;
+    released[frame] = 1'b1;
+
+    // Schedule singles of frame X-4
+    source_frame = frame_t'(frame - EVAL_OFFSET);
+    sources = make_sources();
+    frame_sources[source_frame] = sources;
+    top_half.frame = source_frame;
+    top_half.top = 1'b1;
+    bottom_half.frame = source_frame;
+    bottom_half.top = 1'b0;
+    for (int i = 0; i < NUM_SINGLES; i++) begin
+      top_half.fire[i] = sources[SRC_SINGLE_TOP+i];
+      bottom_half.fire[i] = sources[SRC_SINGLE_BOTTOM+i];
+    end
+    if (released.exists(source_frame)) begin
+      single_queue[cycle+single_delay]   = top_half;
+      single_queue[cycle+single_delay+1] = bottom_half;
+    end
+
+    // Finalize frame X-30
+    final_frame = frame_t'(frame - WORD_READY_FRAMES);
+    if (released.exists(final_frame)) begin
+      word_t  word;
+      longint leave;
+      if (commit_pending && final_frame == commit_frame) begin
+        model.commit(commit_trig, commit_latency);
+      end
+      word.frame = final_frame;
+      word.word =
+          model.finalize(frame_sources.exists(final_frame) ? frame_sources[final_frame] : '0);
+      word.late = model.latency < int'(align_delay) + WORD_READY_FRAMES + 1;
+      if (word.late) begin
+        leave = cycle + 3;
+      end else begin
+        leave = cycle + 2 * (model.latency - WORD_READY_FRAMES - int'(align_delay));
+      end
+      add_expected(leave, word);
+      released.delete(final_frame);
+    end
+    if (frame_sources.exists(frame_t'(final_frame - 8))) begin
+      frame_sources.delete(frame_t'(final_frame - 8));
+    end
+
+    // Pending clears after the release of C+32
+    if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD)) begin
+      pending_clear_cycle = cycle + 1;
+    end
+  endfunction
+
+  // Drive one cycle and check its outputs
+  task automatic step();
+    logic  expect_word;
+    word_t word;
+    @(negedge clk);
+    cycle++;
+
+    // Time base
+    rel_valid = 1'b0;
+    if (!rst_n) begin
+      phase   = 1'b1;
+      counter = '1;
+    end else if (phase) begin
+      phase = 1'b0;
+      if (sync_request) begin
+        counter = sync_value;
+        sync_frame = sync_value;
+        synced = 1'b1;
+        next_release = sync_value;
+        sync_request = 1'b0;
+      end else begin
+        counter++;
+      end
+    end else begin
+      phase = 1'b1;
+    end
+
+    // Commit window
+    if (commit_pending && cycle == pending_clear_cycle) begin
+      commit_pending = 1'b0;
+    end
+    if (!commit_pending && !commit_request) begin
+      cfg = random_cfg();
+    end
+    if (restore_enable) begin
+      out_enable = saved_enable;
+      restore_enable = 1'b0;
+    end
+    if (commit_request && rst_n && synced && !phase) begin
+      if (commit_hold) begin
+        saved_enable = out_enable;
+        out_enable = 1'b0;
+        restore_enable = 1'b1;
+      end
+      commit_pending = 1'b1;
+      commit_frame = frame_t'(next_release + COMMIT_LEAD);
+      drop_frame = commit_frame;
+      drop_by = model.latency - commit_latency;
+      last_commit_frame = commit_frame;
+      commit_request = 1'b0;
+    end
+
+    // Monitor pulses take the values before this cycle's events
+    mon_snapshot = 1'b0;
+    mon_clear = 1'b0;
+    if (rst_n && !phase && (snapshot_request || clear_request)) begin
+      mon_snapshot = snapshot_request;
+      mon_clear = clear_request;
+      model.monitor(snapshot_request, clear_request);
+      snapshot_request = 1'b0;
+      clear_request = 1'b0;
+    end
+
+    // Release
+    if (rst_n && synced && !phase && counter == frame_t'(next_release + align_delay)) begin
+      rel_valid = 1'b1;
+      rel_frame = next_release;
+      on_release(next_release);
+      next_release++;
+    end
+
+    // Singles, with noise on the bus while idle. Frames before S get no singles.
+    if (single_queue.exists(cycle)) begin
+      single_valid = rst_n;
+      single_frame = single_queue[cycle].frame;
+      single_top   = single_queue[cycle].top;
+      single_fire  = single_queue[cycle].fire;
+      single_queue.delete(cycle);
+    end else begin
+      single_valid = 1'b0;
+      single_frame = frame_t'($urandom());
+      single_top   = 1'($urandom());
+      single_fire  = NUM_SINGLES'($urandom());
+    end
+
+    // Word leaving in this cycle
+    expect_word = 1'b0;
+    if (expected.exists(cycle)) begin
+      word = expected[cycle];
+      if (ambiguous.exists(cycle)) begin
+        check(!out_enable, "testbench error: two words due with the output enabled");
+        ambiguous.delete(cycle);
+      end else if (!word.late && superseded(word.frame)) begin
+        expect_word = 1'b0;
+      end else begin
+        if (word.late) model.live.late++;
+        expect_word = out_enable;
+      end
+      expected.delete(cycle);
+    end
+
+    @(posedge clk);
+    if (!rst_n) begin
+      reset_count++;
+      if (reset_count > 1) check(!trig_valid, "o_trig_valid during reset");
+    end else begin
+      reset_count = 0;
+      check(trig_valid == expect_word, $sformatf(
+            "o_trig_valid %0d, expected %0d (frame %0d)",
+            trig_valid,
+            expect_word,
+            expect_word ? word.frame : frame_t'(0)
+            ));
+      if (trig_valid) model.live.sent++;
+      if (trig_valid && expect_word) begin
+        check(trig_frame == word.frame && trig_word == word.word && trig_late == word.late,
+              $sformatf(
+              "word of frame %0d word %08h late %0d, expected frame %0d word %08h late %0d",
+              trig_frame,
+              trig_word,
+              trig_late,
+              word.frame,
+              word.word,
+              word.late
+              ));
+        words_sent++;
+        if (word.late) late_words++;
+        for (int b = 0; b < TRIG_BITS; b++) begin
+          if (word.word[b]) words_checked_bit[b]++;
+        end
+        if (!first_word_seen) begin
+          first_word_seen  = 1'b1;
+          first_word_frame = trig_frame;
+        end
+      end
+      if (late_event) late_events++;
+      if (mon_addr_previous != '0 && !snapshot_previous && (strict_read || mon_addr == mon_addr_previous)) begin
+        check(mon_rdata == model.read(mon_addr_previous), $sformatf(
+              "monitor %04h read %0d, expected %0d%s",
+              mon_addr_previous,
+              mon_rdata,
+              model.read(
+                  mon_addr_previous
+              ),
+              strict_read ? " (address for one cycle only)" : ""
+              ));
+      end
+    end
+    snapshot_previous = mon_snapshot;
+    mon_addr_previous = mon_addr;
+
+    // Return clear of the edge, so that inputs the caller sets next never race the flops
+    #0.25;
+  endtask
+
+  task automatic run_cycles(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic run_frames(int frames);
+    run_cycles(2 * frames);
+  endtask
+
+  // Run until phase 0 of a counter value
+  task automatic run_until(frame_t value);
+    do step(); while (!(counter == value && !phase));
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    synced = 1'b0;
+    commit_pending = 1'b0;
+    commit_request = 1'b0;
+    pending_clear_cycle = -1;
+    model.reset();
+    single_queue.delete();
+    frame_sources.delete();
+    released.delete();
+    expected.delete();
+    ambiguous.delete();
+    first_word_seen = 1'b0;
+    run_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic do_sync(frame_t value);
+    sync_value   = value;
+    sync_request = 1'b1;
+    while (sync_request) step();
+  endtask
+
+  // Commit through the csr timing, C = R + 48, and wait until it clears
+  task automatic commit(cfg_trig_t trig, int latency, logic hold_output);
+    cfg.trig = trig;
+    cfg.run.latency = LATENCY_W'(latency);
+    commit_trig = trig;
+    commit_latency = latency;
+    commit_request = 1'b1;
+    commit_hold = hold_output;
+    while (commit_request) step();
+    $display("commit: C %0d at counter %0d, latency %0d", commit_frame, counter, latency);
+    while (commit_pending) step();
+  endtask
+
+  // Bit b takes source b modulo 17 and prescale 1
+  function automatic cfg_trig_t spread_trig();
+    cfg_trig_t trig;
+    trig = reset_trig();
+    for (int b = 0; b < TRIG_BITS; b++) begin
+      trig.map[b] = SRC_W'(b % 17);
+      trig.prescale[b] = 16'd1;
+    end
+    return trig;
+  endfunction
+
+  function automatic cfg_trig_t random_trig();
+    cfg_trig_t trig;
+    for (int b = 0; b < TRIG_BITS; b++) begin
+      trig.map[b] = ($urandom_range(3, 0) == 0) ? SRC_W'($urandom()) : SRC_W'($urandom_range(7, 0));
+      case ($urandom_range(
+          5, 0
+      ))
+        0: trig.prescale[b] = 16'd0;
+        1: trig.prescale[b] = 16'd1;
+        2: trig.prescale[b] = 16'd2;
+        3: trig.prescale[b] = 16'hFFFF;
+        4: trig.prescale[b] = PRESCALE_W'($urandom_range(9, 3));
+        default: trig.prescale[b] = PRESCALE_W'($urandom());
+      endcase
+    end
+    return trig;
+  endfunction
+
+  // Snapshot while the finalized frames carry no source, then read every scaler
+  task automatic read_scalers(logic clear);
+    quiet = 1'b1;
+    quiet_start = next_release;
+    while (frame_t'(next_release - quiet_start) < WORD_READY_FRAMES + EVAL_OFFSET + QUIET_FRAMES / 2) begin
+      step();
+    end
+    while (phase) step();
+    snapshot_request = 1'b1;
+    clear_request = clear;
+    step();
+    quiet = 1'b0;
+    for (int b = 0; b < TRIG_BITS; b++) begin
+      read_scaler(MON_TRIG_BASE + APB_ADDR_W'(4 * b));
+      read_scaler(MON_TRIG_BASE + APB_ADDR_W'('h80 + 4 * b));
+    end
+    foreach (mon_addr_list[i]) begin
+      read_scaler(mon_addr_list[i]);
+    end
+  endtask
+
+  // Hold the address over the setup and access cycles, as the APB does
+  task automatic read_scaler(logic [APB_ADDR_W-1:0] addr);
+    mon_addr = addr;
+    run_cycles(2);
+    mon_addr = '0;
+    step();
+  endtask
+
+  // The value for an address in one cycle appears in the next
+  task automatic test_read_timing();
+    strict_read = 1'b1;
+    foreach (mon_addr_list[i]) begin
+      mon_addr = mon_addr_list[i];
+      step();
+    end
+    for (int b = 0; b < 4; b++) begin
+      mon_addr = MON_TRIG_BASE + APB_ADDR_W'(4 * b);
+      step();
+    end
+    mon_addr = '0;
+    step();
+    strict_read = 1'b0;
+    report("monitor read timing");
+  endtask
+
+  task automatic report(string section);
+    $display("%s: %0d passed, %0d failed so far, %0d words sent, %0d late", section, passed,
+             failed, words_sent, late_words);
+  endtask
+
+  // Reset values: every released frame has a zero word from S + 256 on
+  task automatic test_first_word();
+    out_enable   = 1'b1;
+    align_delay  = ALIGN_W'(48);
+    single_delay = 48;
+    run_cycles(37);
+    do_sync(frame_t'(65400));
+    run_until(frame_t'(65400 + 256 + 40));
+    check(first_word_seen && first_word_frame == frame_t'(65400), $sformatf(
+          "first word frame %0d, expected %0d", first_word_frame, 65400));
+    report("first word");
+  endtask
+
+  // Source map and prescalers, with commits in mid-traffic
+  task automatic test_map_prescale();
+    cfg_trig_t trig;
+    trig = spread_trig();
+    trig.map[17] = 5'd17;
+    trig.map[18] = 5'd31;
+    trig.map[19] = 5'd20;
+    commit(trig, 256, 1'b0);
+    run_frames(300);
+    for (int round = 0; round < 4; round++) begin
+      trig = random_trig();
+      trig.prescale[0] = 16'd0;
+      trig.prescale[1] = 16'd1;
+      trig.prescale[2] = 16'd2;
+      trig.prescale[3] = 16'hFFFF;
+      trig.map[0] = 5'(round);
+      trig.map[1] = 5'(round);
+      trig.map[2] = 5'(round);
+      trig.map[3] = 5'(round);
+      commit(trig, 256, 1'b0);
+      run_frames(400);
+    end
+    report("map and prescale");
+
+    // Enable toggled every cycle
+    repeat (800) begin
+      out_enable = $urandom_range(2, 0) != 0;
+      step();
+    end
+    out_enable = 1'b1;
+    report("output enable");
+  endtask
+
+  // Snapshot, clear, and both in one cycle
+  task automatic test_scalers();
+    read_scalers(1'b0);
+    run_frames(200);
+    read_scalers(1'b1);
+    run_frames(150);
+    read_scalers(1'b0);
+    while (phase) step();
+    clear_request = 1'b1;
+    step();
+    run_frames(100);
+    read_scalers(1'b0);
+    report("scalers");
+  endtask
+
+  // Bits at prescale 65535 and its neighbours on an always-firing source
+  task automatic test_long_prescale();
+    cfg_trig_t trig;
+    trig = reset_trig();
+    trig.map[0] = 5'd0;
+    trig.prescale[0] = 16'hFFFF;
+    trig.map[1] = 5'd0;
+    trig.prescale[1] = 16'hFFFE;
+    trig.map[2] = 5'd0;
+    trig.prescale[2] = 16'h8000;
+    trig.map[3] = 5'd4;
+    trig.prescale[3] = 16'hFFFF;
+    trig.map[4] = 5'd0;
+    trig.prescale[4] = 16'd2;
+    source_always = sources_t'(1);
+    source_percent = 10;
+    for (int b = 0; b < TRIG_BITS; b++) words_checked_bit[b] = 0;
+    commit(trig, 256, 1'b0);
+    run_frames(200);
+    for (int b = 0; b < TRIG_BITS; b++) words_checked_bit[b] = 0;
+    run_frames(65536 + 100);
+    check(words_checked_bit[0] == 1 && words_checked_bit[1] == 1 && words_checked_bit[2] == 2,
+          $sformatf(
+          "prescale 65535, 65534, 32768 passed %0d, %0d, %0d words",
+          words_checked_bit[0],
+          words_checked_bit[1],
+          words_checked_bit[2]
+          ));
+    read_scalers(1'b0);
+    source_always  = '0;
+    source_percent = 50;
+    report("prescale 65535");
+  endtask
+
+  // Reset with words in flight, then LATENCY 1024
+  task automatic test_latency_1024();
+    run_frames(3);
+    do_reset();
+    out_enable   = 1'b1;
+    single_delay = 20;
+    run_cycles(11);
+    do_sync(frame_t'(1000));
+    run_frames(60);
+    commit(spread_trig(), 1024, 1'b1);
+    run_frames(1024 + 300);
+    report("latency 1024");
+  endtask
+
+  // LATENCY 128 at the largest ALIGN_DELAY
+  task automatic test_latency_128();
+    do_reset();
+    align_delay  = ALIGN_W'(ALIGN_DELAY_MAX);
+    single_delay = 33;
+    run_cycles(20);
+    do_sync(frame_t'(20000));
+    run_frames(20);
+
+    // Hold the output while words at both latencies fall due together
+    out_enable = 1'b0;
+    commit(random_trig(), 128, 1'b0);
+    run_until(frame_t'(last_commit_frame + 260));
+    out_enable = 1'b1;
+    run_frames(500);
+    report("latency 128");
+  endtask
+
+  // Late words at LATENCY below ALIGN_DELAY + 31, one step either side
+  task automatic test_late(int delay);
+    int late_before;
+    do_reset();
+    late_events  = 0;
+    late_words   = 0;
+    align_delay  = ALIGN_W'(delay);
+    single_delay = (delay % 2 == 0) ? 11 : 6;
+    out_enable   = 1'b1;
+    run_cycles(4);
+    do_sync(frame_t'(300 + delay));
+    run_frames(10);
+    commit(spread_trig(), 256, 1'b1);
+    run_frames(280);
+    commit(random_trig(), delay + 30, 1'b1);
+    run_frames(300);
+    commit(random_trig(), delay + 31, 1'b1);
+    run_frames(300);
+    commit(random_trig(), LATENCY_MIN, 1'b1);
+    run_frames(300);
+    read_scalers(1'b0);
+    check(late_events == late_words && late_words > 500, $sformatf(
+          "%0d late events for %0d late words", late_events, late_words));
+    report($sformatf("late words at ALIGN_DELAY %0d", delay));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    // The simulator seed applies unless +seed=N is given
+    seed = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    model = new();
+    $display("tb_tct_trig_out: started");
+    do_reset();
+
+    test_first_word();
+    test_map_prescale();
+    test_scalers();
+    test_read_timing();
+    test_long_prescale();
+    test_latency_1024();
+    test_latency_128();
+    test_late(48);
+    test_late(ALIGN_DELAY_MIN);
+    run_frames(100);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) begin
+      $fatal(1, "tb_tct_trig_out: %0d checks failed", failed);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20_000_000;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_tct_trig_out: timed out");
+  end
+
+endmodule

@@ -32,14 +32,18 @@ TEST_NAMES := $(notdir $(TESTS))
 test_dir = dv/$(filter %/$(1),$(TESTS))
 test_top = $(basename $(notdir $(wildcard $(call test_dir,$(1))/tb_*.sv)))
 
-.PHONY: all lint test test-model elab model mutants format format-check check-tools clean
+.PHONY: all lint lint-regs test test-model elab model mutants format format-check check-tools clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TEST_NAMES))
 .PHONY: $(addprefix model-,$(notdir $(basename $(MODELS))))
 
 all: lint test elab
 
-# Lint every build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint every build and check the register header against the specification
+lint: $(addprefix lint-,$(BUILDS)) lint-regs
+
+lint-regs:
+	@echo "lint regs: register header and package addresses"
+	$(PYTHON) sw/gen_regs.py --check
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@test -f rtl/$*.f || { echo "lint $*: rtl/$*.f is missing"; exit 1; }

@@ -92,7 +92,7 @@ module tct_calib
 
   // The result is never zero, because energy 0 means no hit
   a_energy_nonzero :
-  assert property (!$isunknown(energy_r) |-> energy_r != '0);
+  assert property (!$isunknown({negative_r, saturated_r, rounded}) |=> energy_r != '0);
 
   // Below saturation the quotient fits the energy field
   a_quotient_fits :

@@ -24,9 +24,13 @@ TESTS += unit/ram
 TESTS += unit/single
 TESTS += unit/trig_out
 TESTS += unit/readout
+TESTS += unit/link_rx
+TESTS += unit/seed
 
 # Modules that start a test from a random state
 RANDOM_START.fifo := tct_fifo
+RANDOM_START.link_rx := tct_link_rx tct_timebase
+RANDOM_START.seed := tct_seed tct_compact
 
 TEST_NAMES := $(notdir $(TESTS))
 test_dir = dv/$(filter %/$(1),$(TESTS))

@@ -115,8 +115,12 @@ Alignment is driven by time. Frame ``R`` is released in phase 0 of counter value
 taken at once, and the frame moves on to cluster finding. The first released
 frame is ``S``. Frames before ``S`` are never released, and records for them are
 late. When a commit lowers ``ALIGN_DELAY``, the frames that the jump passes are
-never released and have no trigger word and no records. When a commit raises it,
-releases pause until the counter has caught up. ``ALIGN_DELAY`` is 8 to 88.
+never released and have no trigger word and no records. A released frame whose
+frame ``F + 4`` was passed over is not evaluated for clusters, so its word has no
+singles bits and it has no records. The frames released in the 12 frames after
+the jump can lose records that were still waiting in a link buffer. When a commit
+raises ``ALIGN_DELAY``, releases pause until the counter has caught up.
+``ALIGN_DELAY`` is 8 to 88.
 
 In this document ``R`` is the oldest frame not yet released. A record for a frame
 below ``R`` is late.
@@ -962,8 +966,8 @@ processing of frame ``C``, so every frame is processed entirely under one
 configuration. When a lowered ``ALIGN_DELAY`` skips frame ``C``, a unit switches
 at the first frame after ``C`` that it processes. The link readers switch calibration at their first record of
 frame ``C`` or later, or when frame ``C`` is released, whichever comes first.
-``PENDING`` clears when frame ``C + 32`` is released, and the commit-done
-interrupt bit is set.
+``PENDING`` clears at the first release of frame ``C + 32`` or later, and the
+commit-done interrupt bit is set.
 
 ``ALIGN_DELAY`` and ``LATENCY`` are run constants. A commit request while
 ``CTRL.TRIG_OUT_EN`` is 1, whose shadow value of either differs from its active

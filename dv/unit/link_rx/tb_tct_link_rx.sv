@@ -1,0 +1,1129 @@
+// Link receiver and time base unit test
+
+module tb_tct_link_rx;
+
+  import tct_pkg::*;
+  import tct_link_model_pkg::*;
+
+  localparam int TABLE_ADDR_W = 11;
+  localparam int MAX_REPORTS = 40;
+  localparam int DEFAULT_ALIGN = 48;
+  localparam int LATE_LIMIT = 2;
+
+  logic                                    clk = 1'b0;
+  logic                                    rst_n = 1'b0;
+  logic                                    sync_valid = 1'b0;
+  frame_t                                  sync_frame = '0;
+  cfg_t                                    cfg;
+  logic                                    commit_pending = 1'b0;
+  frame_t                                  commit_frame = '0;
+  logic                                    mon_snapshot = 1'b0;
+  logic                                    mon_clear = 1'b0;
+  logic      [  APB_ADDR_W-1:0]            mon_addr = '0;
+  logic      [   NUM_LINKS-1:0]            link_valid = '0;
+  logic      [   NUM_LINKS-1:0][     31:0] link_data = '0;
+  logic                                    tbl_we = 1'b0;
+  logic      [TABLE_ADDR_W-1:0]            tbl_addr = '0;
+  logic      [  APB_DATA_W-1:0]            tbl_wdata = '0;
+  logic      [TABLE_ADDR_W-1:0]            tbl_raddr = '0;
+  logic      [  APB_DATA_W-1:0]            tbl_rdata;
+
+  logic                                    phase;
+  frame_t                                  counter;
+  logic                                    synced;
+  frame_t                                  synced_frame;
+  logic                                    sync_mismatch;
+  logic                                    tb_rel_valid;
+  frame_t                                  tb_rel_frame;
+  frame_t                                  tb_rel_next;
+  logic      [     ALIGN_W-1:0]            align_delay;
+  logic      [  APB_DATA_W-1:0]            tb_mon_rdata;
+
+  logic                                    rel_valid;
+  frame_t                                  rel_frame;
+  energy_t   [   NUM_XTALS-1:0]            rel_energy;
+  energy_t   [   NUM_TILES-1:0]            rel_tile;
+  logic      [     NUM_AUX-1:0][RAW_W-1:0] rel_aux;
+  logic      [   NUM_LINKS-1:0]            rel_link_err;
+  logic                                    rel_err;
+  logic      [   NUM_LINKS-1:0]            link_locked;
+  logic      [  APB_DATA_W-1:0]            rx_mon_rdata;
+
+  link_model                               model;
+  int                                      passed = 0;
+  int                                      failed = 0;
+  int                                      reports = 0;
+  longint                                  cycle = 0;
+
+  // Scheduled stimulus by cycle
+  longint                                  link_cycle                     [NUM_LINKS] [$];
+  logic      [            31:0]            link_word                      [NUM_LINKS] [$];
+  longint                                  link_free                      [NUM_LINKS];
+  int                                      sync_at                        [longint];
+  int                                      reset_at                       [longint];
+  logic      [            63:0]            write_at                       [longint];
+  int                                      read_at                        [longint];
+  logic      [             1:0]            snapshot_at                    [longint];
+  logic      [            63:0]            commit_at                      [longint];
+  int                                      mon_read_at                    [longint];
+
+  // Run state
+  bit                                      phase_known = 1'b0;
+  logic                                    last_phase;
+  int                                      reset_left = 0;
+  longint                                  hold_frame;
+  bit                                      hold_active = 1'b0;
+  int                                      output_lag = 0;
+  longint                                  mismatch_pulses = 0;
+  longint                                  snapshot_copy                  [longint];
+  bit                                      read_pending = 1'b0;
+  logic      [  APB_ADDR_W-1:0]            read_address;
+  bit                                      table_read_pending = 1'b0;
+  logic      [            31:0]            table_read_expected;
+  int                                      table_read_entry;
+  int                                      frames_checked = 0;
+
+  // Scenario timing
+  longint                                  scenario_start;
+  longint                                  sync_cycle;
+  longint                                  first_frame;
+  longint                                  commit_cycle;
+  longint                                  table_frame;
+  int                                      scenario_align = DEFAULT_ALIGN;
+  int                                      lead                           [NUM_LINKS];
+  int                                      credit                         [NUM_LINKS];
+
+  always #5 clk = ~clk;
+
+  tct_timebase u_timebase (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_sync_valid    (sync_valid),
+      .i_sync_frame    (sync_frame),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_mon_snapshot  (mon_snapshot),
+      .i_mon_clear     (mon_clear),
+      .i_mon_addr      (mon_addr),
+      .o_phase         (phase),
+      .o_frame         (counter),
+      .o_synced        (synced),
+      .o_sync_frame    (synced_frame),
+      .o_sync_mismatch (sync_mismatch),
+      .o_rel_valid     (tb_rel_valid),
+      .o_rel_frame     (tb_rel_frame),
+      .o_rel_next      (tb_rel_next),
+      .o_align_delay   (align_delay),
+      .o_mon_rdata     (tb_mon_rdata)
+  );
+
+  tct_link_rx u_link_rx (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_link_valid    (link_valid),
+      .i_link_data     (link_data),
+      .i_phase         (phase),
+      .i_frame         (counter),
+      .i_synced        (synced),
+      .i_rel_valid     (tb_rel_valid),
+      .i_rel_frame     (tb_rel_frame),
+      .i_rel_next      (tb_rel_next),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_tbl_we        (tbl_we),
+      .i_tbl_addr      (tbl_addr),
+      .i_tbl_wdata     (tbl_wdata),
+      .i_tbl_raddr     (tbl_raddr),
+      .o_tbl_rdata     (tbl_rdata),
+      .i_mon_snapshot  (mon_snapshot),
+      .i_mon_clear     (mon_clear),
+      .i_mon_addr      (mon_addr),
+      .o_rel_valid     (rel_valid),
+      .o_rel_frame     (rel_frame),
+      .o_rel_energy    (rel_energy),
+      .o_rel_tile      (rel_tile),
+      .o_rel_aux       (rel_aux),
+      .o_rel_link_err  (rel_link_err),
+      .o_rel_err       (rel_err),
+      .o_link_locked   (link_locked),
+      .o_mon_rdata     (rx_mon_rdata)
+  );
+
+  // Result bookkeeping
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reports < MAX_REPORTS) $display("FAIL cycle %0d: %s", cycle, what);
+      reports++;
+    end
+  endfunction
+
+  function automatic cfg_t reset_cfg();
+    cfg_t value;
+    value = '0;
+    value.run.align_delay = ALIGN_W'(DEFAULT_ALIGN);
+    value.run.latency = LATENCY_W'(256);
+    value.cluster.nsamples = NSAMP_W'(1);
+    value.cluster.seed_threshold = E_W'(100);
+    value.cluster.hit_window = K_W'(4);
+    value.readout.before_frames = WINDOW_W'(2);
+    value.readout.after_frames = WINDOW_W'(2);
+    value.readout.word_limit = WORD_LIMIT_W'(4095);
+    for (int i = 0; i < NUM_SINGLES; i++) begin
+      value.single[i].emax = SUM_W'('h1FFFF);
+      value.single[i].xmin = -COL_W'(32);
+    end
+    for (int b = 0; b < TRIG_BITS; b++) value.trig.map[b] = SRC_W'(SRC_NONE);
+    return value;
+  endfunction
+
+  // Released frame against the reference
+  function automatic void check_release_output();
+    frame_result expected;
+    int stored[NUM_LINKS];
+    bit link_err[NUM_LINKS];
+    int lag;
+    int wrong;
+    string detail;
+    int expected_energy[NUM_XTALS];
+    int expected_tile[NUM_TILES];
+
+    if (model.released.size() == 0) begin
+      check(1'b0, $sformatf("released frame %0d with none expected", rel_frame));
+      return;
+    end
+    expected = model.released.pop_front();
+    frames_checked++;
+    lag = int'(cycle - expected.release_cycle);
+    if (output_lag == 0 && lag >= 1 && lag <= LATE_LIMIT) output_lag = lag;
+    check(
+        lag == output_lag, $sformatf(
+        "frame %0d leaves %0d cycles after its release, before %0d", expected.frame, lag, output_lag
+        ));
+    check(rel_frame == frame_t'(expected.frame), $sformatf(
+          "released frame %0d, expected %0d", rel_frame, frame_t'(expected.frame)));
+
+    // Count the uncertain hits stored, which must be the first ones read
+    foreach (expected_energy[i]) expected_energy[i] = expected.energy[i];
+    foreach (expected_tile[i]) expected_tile[i] = expected.tile[i];
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      stored[l] = 0;
+      for (int i = 0; i < expected.maybe[l].size(); i++) begin
+        maybe_hit hit;
+        int seen;
+        hit  = expected.maybe[l][i];
+        seen = hit.tile ? int'(rel_tile[hit.index]) : int'(rel_energy[hit.index]);
+        if (seen == hit.energy && stored[l] == i) begin
+          stored[l]++;
+          if (hit.tile) expected_tile[hit.index] = hit.energy;
+          else expected_energy[hit.index] = hit.energy;
+        end
+      end
+      if (expected.maybe[l].size() > 0) begin
+        $display("link rx: frame %0d link %0d stored %0d of %0d hits read near its release",
+                 expected.frame, l, stored[l], expected.maybe[l].size());
+      end
+    end
+
+    wrong  = 0;
+    detail = "";
+    for (int i = 0; i < NUM_XTALS; i++) begin
+      if (int'(rel_energy[i]) != expected_energy[i]) begin
+        if (wrong < 4) begin
+          detail = {
+            detail, $sformatf(" crystal %0d %0d/%0d", i, rel_energy[i], expected_energy[i])
+          };
+        end
+        wrong++;
+      end
+    end
+    for (int i = 0; i < NUM_TILES; i++) begin
+      if (int'(rel_tile[i]) != expected_tile[i]) begin
+        if (wrong < 4)
+          detail = {detail, $sformatf(" tile %0d %0d/%0d", i, rel_tile[i], expected_tile[i])};
+        wrong++;
+      end
+    end
+    for (int i = 0; i < NUM_AUX; i++) begin
+      if (int'(rel_aux[i]) != expected.aux[i]) begin
+        if (wrong < 4)
+          detail = {detail, $sformatf(" aux %0d %0d/%0d", i, rel_aux[i], expected.aux[i])};
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "frame %0d: %0d values differ (seen/expected):%s", expected.frame, wrong, detail));
+
+    model.account(expected, stored, cycle, link_err);
+    wrong  = 0;
+    detail = "";
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (rel_link_err[l] != link_err[l]) begin
+        detail = {detail, $sformatf(" link %0d %0d/%0d", l, rel_link_err[l], link_err[l])};
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "frame %0d error flags differ (seen/expected):%s", expected.frame, detail));
+    check(rel_err == (rel_link_err != '0), $sformatf(
+          "frame %0d alignment error %0d with link flags %h", expected.frame, rel_err, rel_link_err
+          ));
+  endfunction
+
+  // Time base against the reference, for the cycle just begun
+  function automatic void check_timebase(input bit released, input longint frame);
+    check(tb_rel_valid == released, $sformatf(
+          "time base release %0d, expected %0d", tb_rel_valid, released));
+    if (released) begin
+      check(tb_rel_frame == frame_t'(frame), $sformatf(
+            "time base releases frame %0d, expected %0d", tb_rel_frame, frame_t'(frame)));
+    end
+    if (model.synced && cycle > model.sync_cycle) begin
+      check(synced && synced_frame == frame_t'(model.sync_frame), "time base sync state");
+      check(phase == model.phase_at(cycle) && counter == frame_t'(model.counter_at(cycle)),
+            $sformatf(
+            "time base at frame %0d phase %0d, expected %0d phase %0d",
+            counter,
+            phase,
+            frame_t'(model.counter_at(
+                cycle
+            )),
+            model.phase_at(
+                cycle
+            )
+            ));
+      check(
+          tb_rel_next == frame_t'(released ? frame : model.rel_next), $sformatf(
+          "time base R %0d, expected %0d", tb_rel_next, frame_t'(released ? frame : model.rel_next)
+          ));
+      if (!model.switch_pending && !hold_active) begin
+        check(int'(align_delay) == model.align_delay, $sformatf(
+              "time base ALIGN_DELAY %0d, expected %0d", align_delay, model.align_delay));
+      end
+    end else if (!model.synced) begin
+      check(!synced, "time base synchronized before any sync pulse");
+    end
+  endfunction
+
+  // Expected value of one monitor address from the snapshot copy
+  function automatic longint snapshot_value(input logic [APB_ADDR_W-1:0] address);
+    if (snapshot_copy.exists(address)) return snapshot_copy[address];
+    return 0;
+  endfunction
+
+  function automatic void take_snapshot(input bit clear);
+    snapshot_copy.delete();
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
+        snapshot_copy[MON_LINK_BASE+l*MON_LINK_STRIDE+4*k] = model.count[l][k];
+      end
+    end
+    snapshot_copy[MON_TIMEBASE_BASE]   = model.mismatch_count;
+    snapshot_copy[MON_TIMEBASE_BASE+4] = model.released_count;
+    snapshot_copy[MON_TIMEBASE_BASE+8] = model.align_error_count;
+    if (cycle - model.last_event_cycle <= QUIET_CYCLES) begin
+      model.stimulus_error($sformatf(
+                           "snapshot in cycle %0d, %0d cycles after a counted event",
+                           cycle,
+                           cycle - model.last_event_cycle
+                           ));
+    end
+    model.quiet_from  = cycle;
+    model.quiet_until = cycle + QUIET_CYCLES;
+    if (clear) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        for (int k = 0; k < NUM_LINK_COUNTERS; k++) model.count[l][k] = 0;
+      end
+      model.mismatch_count = 0;
+      model.released_count = 0;
+      model.align_error_count = 0;
+      mismatch_pulses = 0;
+    end
+  endfunction
+
+  // One clock cycle: check the outputs, step the reference, drive the inputs
+  task automatic run_cycle();
+    longint frame;
+    bit released;
+    @(negedge clk);
+    link_valid = '0;
+    sync_valid = 1'b0;
+    tbl_we = 1'b0;
+    mon_snapshot = 1'b0;
+    mon_clear = 1'b0;
+
+    if (reset_at.exists(cycle)) begin
+      reset_left = reset_at[cycle];
+      model.reset(cycle);
+      hold_active = 1'b0;
+      commit_pending = 1'b0;
+      cfg = reset_cfg();
+      read_pending = 1'b0;
+      table_read_pending = 1'b0;
+      mismatch_pulses = 0;
+      output_lag = 0;
+    end
+    if (reset_left > 0) begin
+      phase_known = 1'b0;
+      rst_n = 1'b0;
+
+      // A sync pulse in reset must be ignored
+      if (sync_at.exists(cycle)) begin
+        sync_valid = 1'b1;
+        sync_frame = frame_t'(sync_at[cycle]);
+      end
+      reset_left--;
+      drive_links(1'b0);
+      cycle++;
+      return;
+    end
+    rst_n = 1'b1;
+
+    // Monitor requests act before the events of their cycle
+    if (snapshot_at.exists(cycle)) begin
+      check(phase == 1'b0, "snapshot requested outside phase 0");
+      mon_snapshot = snapshot_at[cycle][0];
+      mon_clear = snapshot_at[cycle][1];
+      if (snapshot_at[cycle][0]) take_snapshot(snapshot_at[cycle][1]);
+    end
+
+    // Outputs of this cycle
+    check(!phase_known || phase != last_phase, "time base phase did not toggle");
+    phase_known = 1'b1;
+    last_phase = phase;
+    released = model.step_release(cycle, frame);
+    check_timebase(released, frame);
+    if (released && hold_active && frame >= hold_frame) begin
+      hold_active = 1'b0;
+    end
+    if (sync_mismatch) mismatch_pulses++;
+    if (rel_valid) check_release_output();
+    while (model.released.size() > 0 && cycle - model.released[0].release_cycle > LATE_LIMIT) begin
+      check(1'b0, $sformatf(
+            "frame %0d released in cycle %0d never left the link receiver",
+            model.released[0].frame,
+            model.released[0].release_cycle
+            ));
+      void'(model.released.pop_front());
+    end
+    if (read_pending) begin
+      longint expected;
+      expected = snapshot_value(read_address);
+      check((tb_mon_rdata | rx_mon_rdata) == COUNTER_W'(expected), $sformatf(
+            "counter 0x%04h reads %0d, expected %0d",
+            read_address,
+            tb_mon_rdata | rx_mon_rdata,
+            COUNTER_W'(expected)
+            ));
+      read_pending = 1'b0;
+    end
+    if (table_read_pending) begin
+      check(tbl_rdata == table_read_expected, $sformatf(
+            "table entry %0d reads %08h, expected %08h",
+            table_read_entry,
+            tbl_rdata,
+            table_read_expected
+            ));
+      table_read_pending = 1'b0;
+    end
+    model.step_read(cycle);
+
+    // Inputs of this cycle
+    if (!hold_active) commit_pending = 1'b0;
+    if (sync_at.exists(cycle)) begin
+      sync_valid = 1'b1;
+      sync_frame = frame_t'(sync_at[cycle]);
+      model.sync_pulse(cycle, sync_frame);
+    end
+    if (write_at.exists(cycle)) begin
+      tbl_we = 1'b1;
+      tbl_addr = TABLE_ADDR_W'(write_at[cycle][63:32]);
+      tbl_wdata = write_at[cycle][31:0];
+      model.table_write(int'(write_at[cycle][63:32]), write_at[cycle][31:0]);
+    end
+    if (read_at.exists(cycle)) begin
+      tbl_raddr = TABLE_ADDR_W'(read_at[cycle]);
+      table_read_pending = 1'b1;
+      table_read_entry = read_at[cycle];
+      table_read_expected = model.shadow[read_at[cycle]];
+      check(model.written[read_at[cycle]], "test reads a table entry it never wrote");
+    end
+    mon_addr = '0;
+    if (mon_read_at.exists(cycle)) begin
+      mon_addr = APB_ADDR_W'(mon_read_at[cycle]);
+      read_address = mon_addr;
+      read_pending = 1'b1;
+    end
+    if (commit_at.exists(cycle)) begin
+      longint frame_c;
+      check(!hold_active, "commit requested while one is pending");
+      frame_c = model.rel_next + COMMIT_LEAD;
+      check(frame_c == longint'(commit_at[cycle][63:32]), $sformatf(
+            "commit frame %0d differs from the planned %0d", frame_c, commit_at[cycle][63:32]));
+      cfg.run.align_delay = ALIGN_W'(commit_at[cycle][15:0]);
+      cfg.cluster.nsamples = NSAMP_W'(commit_at[cycle][31:16]);
+      commit_pending = 1'b1;
+      commit_frame = frame_t'(frame_c);
+      hold_frame = frame_c + COMMIT_HOLD;
+      hold_active = 1'b1;
+      model.request_commit(frame_c, int'(commit_at[cycle][15:0]), int'(commit_at[cycle][31:16]));
+    end
+    drive_links(1'b1);
+    cycle++;
+  endtask
+
+  function automatic void drive_links(input bit classify);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (link_cycle[l].size() == 0) continue;
+      if (link_cycle[l][0] < cycle) begin
+        check(1'b0, $sformatf("link %0d record scheduled for past cycle %0d", l, link_cycle[l][0]));
+        void'(link_cycle[l].pop_front());
+        void'(link_word[l].pop_front());
+        continue;
+      end
+      if (link_cycle[l][0] != cycle) continue;
+      link_valid[l] = 1'b1;
+      link_data[l]  = link_word[l].pop_front();
+      void'(link_cycle[l].pop_front());
+      if (classify) model.arrive(l, link_data[l], cycle);
+    end
+  endfunction
+
+  task automatic run_until(input longint last);
+    while (cycle < last) run_cycle();
+  endtask
+
+  // Stimulus scheduling
+  function automatic void emit(input int link, input longint at, input logic [31:0] word);
+    if (at < link_free[link]) at = link_free[link];
+    link_cycle[link].push_back(at);
+    link_word[link].push_back(word);
+    link_free[link] = at + 1;
+  endfunction
+
+  function automatic void truncate_links(input longint after);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      while (link_cycle[l].size() > 0 && link_cycle[l][$] > after) begin
+        void'(link_cycle[l].pop_back());
+        void'(link_word[l].pop_back());
+      end
+      link_free[l] = after + 1;
+    end
+  endfunction
+
+  function automatic longint rel_cycle(input longint frame);
+    return sync_cycle + 2 * (frame - first_frame + scenario_align);
+  endfunction
+
+  function automatic longint window_cycle(input longint frame);
+    return rel_cycle(frame - STAGE_FRAMES);
+  endfunction
+
+  function automatic longint counter_cycle(input longint frame);
+    return sync_cycle + 2 * (frame - first_frame);
+  endfunction
+
+  function automatic bit channel_on(input int link, input int channel);
+    if (link < NUM_XLINKS) return 1'b1;
+    return (link - NUM_XLINKS) * CH_PER_LINK + channel < NUM_TILES;
+  endfunction
+
+  function automatic int channels_on(input int link);
+    int total;
+    total = 0;
+    for (int c = 0; c < CH_PER_LINK; c++) total += channel_on(link, c);
+    return total;
+  endfunction
+
+  function automatic int random_raw();
+    case ($urandom_range(
+        9
+    ))
+      0: return $urandom_range(300);
+      1: return $urandom_range(65535, 60000);
+      2: return $urandom_range(65535);
+      default: return $urandom_range(12000);
+    endcase
+  endfunction
+
+  function automatic void send_empty(input int link, input longint frame, input longint at);
+    emit(link, at, make_record(frame, KIND_EMPTY, 1'b1, 0, 0));
+  endfunction
+
+  function automatic void send_sync(input int link, input longint frame, input longint at);
+    emit(link, at, make_record(frame, KIND_SYNC, 1'b0, 0, int'(frame % 65536)));
+  endfunction
+
+  // Hits on the given channels, the last one closing the frame
+  function automatic void send_hits(input int link, input longint frame, input longint at,
+                                    input int channels[$], input bit close = 1'b1);
+    foreach (channels[i]) begin
+      emit(link, at, make_record(
+           frame, KIND_HIT, close && i == channels.size() - 1, channels[i], random_raw()));
+    end
+  endfunction
+
+  function automatic void send_burst(input int link, input longint frame, input longint at,
+                                     input int hits, input int aux);
+    int channels[$];
+    int lines[$];
+    for (int c = 0; c < CH_PER_LINK; c++) if (channel_on(link, c)) channels.push_back(c);
+    channels.shuffle();
+    while (channels.size() > hits) void'(channels.pop_back());
+    for (int a = 0; a < aux; a++) lines.push_back(a);
+    lines.shuffle();
+    foreach (channels[i]) begin
+      emit(link, at, make_record(
+           frame, KIND_HIT, i == channels.size() - 1 && aux == 0, channels[i], random_raw()));
+    end
+    foreach (lines[i]) begin
+      emit(link, at, make_record(
+           frame, KIND_AUX, i == lines.size() - 1, lines[i], $urandom_range(65535)));
+    end
+  endfunction
+
+  // Random frame content within a read budget of two records a frame
+  function automatic void send_random(input int link, input longint frame, input longint at,
+                                      input bit hits_allowed);
+    int records;
+    int hits;
+    int aux;
+    credit[link] += 2;
+    if (credit[link] > 8) credit[link] = 8;
+    records = $urandom_range(4);
+    if (records > credit[link]) records = credit[link];
+    aux  = (link >= NUM_XLINKS && records > 0) ? $urandom_range(records > 3 ? 3 : records) : 0;
+    hits = hits_allowed ? records - aux : 0;
+    if (hits > channels_on(link)) hits = channels_on(link);
+    if (hits + aux == 0) begin
+      credit[link] -= 1;
+      send_empty(link, frame, at);
+    end else begin
+      credit[link] -= hits + aux;
+      send_burst(link, frame, at, hits, aux);
+    end
+  endfunction
+
+  // Calibration table with random entries, exact-tie entries on link 1
+  function automatic void plan_table(input longint at, input bit special);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int c = 0; c < CH_PER_LINK; c++) begin
+        logic [31:0] word;
+        if (!channel_on(l, c)) continue;
+        word[31] = 1'b1;
+        word[30:16] = $urandom_range(10000, 200);
+        word[15:0] = $urandom_range(3000);
+        if ($urandom_range(7) == 0) word[30:16] = $urandom_range(32767);
+        if ($urandom_range(7) == 0) word[15:0] = $urandom_range(65535);
+        if (special && l == 1) begin
+          word[30:16] = (c % 2 == 0) ? 15'd2048 : 15'd1024;
+          word[15:0]  = '0;
+        end
+        write_at[at] = {32'(l * CH_PER_LINK + c), word};
+        at++;
+      end
+    end
+  endfunction
+
+  // Start a scenario: reset, sync, table, and a commit that switches the table on
+  task automatic begin_scenario(input string name, input longint frame, input int nsamples,
+                                input bit special_table = 1'b1);
+    longint base;
+    base = cycle + 2;
+    $display("link rx: %s", name);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      link_cycle[l].delete();
+      link_word[l].delete();
+      link_free[l] = base;
+      credit[l] = 4;
+    end
+    model.relaxed.delete();
+    reset_at[base] = 4;
+    plan_setup(base + 4, frame, nsamples, special_table);
+    run_until(base);
+  endtask
+
+  // Every link locks at the first frame and sends empty frames until the table is on
+  function automatic void plan_start(input int max_lead);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      lead[l] = $urandom_range(max_lead, 10);
+      send_sync(l, first_frame, sync_cycle + SYNC_SETTLE + l % 3);
+    end
+  endfunction
+
+  function automatic void plan_frames(input int link, input longint from, input longint upto);
+    for (longint f = from; f <= upto; f++) begin
+      send_random(link, f, rel_cycle(f) - 2 * lead[link], f >= table_frame);
+    end
+  endfunction
+
+  // Snapshot, then read every counter and the lock state
+  task automatic check_counters(input bit clear);
+    longint at;
+    int reads;
+    while ((cycle - sync_cycle) % 2 != 0) run_cycle();
+    snapshot_at[cycle] = {clear, 1'b1};
+    run_cycle();
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      check(link_locked[l] == model.locked[l], $sformatf(
+            "link %0d locked %0d, expected %0d", l, link_locked[l], model.locked[l]));
+    end
+    at = cycle;
+    reads = 0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
+        mon_read_at[at+reads] = MON_LINK_BASE + APB_ADDR_W'(l * MON_LINK_STRIDE + 4 * k);
+        reads++;
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      mon_read_at[at+reads] = MON_TIMEBASE_BASE + APB_ADDR_W'(4 * k);
+      reads++;
+    end
+    mon_read_at[at+reads] = MON_LINK_BASE + APB_ADDR_W'(NUM_LINKS * MON_LINK_STRIDE);
+    reads++;
+    run_until(at + reads + 1);
+  endtask
+
+  task automatic finish_scenario(input longint last);
+    run_until(last);
+    check(model.stimulus_errors == 0, $sformatf(
+          "%0d records fell outside what the specification predicts, last: %s",
+          model.stimulus_errors,
+          model.stimulus_note
+          ));
+    model.stimulus_errors = 0;
+    check_counters(1'b0);
+    check(mismatch_pulses == model.mismatch_count, $sformatf(
+          "%0d sync mismatch pulses, expected %0d", mismatch_pulses, model.mismatch_count));
+  endtask
+
+  // Lock, table and commit after a reset that ended in cycle start
+  function automatic void plan_setup(input longint start, input longint frame, input int nsamples,
+                                     input bit special_table);
+    scenario_start = start;
+    sync_cycle = start + 6;
+    first_frame = frame;
+    scenario_align = DEFAULT_ALIGN;
+    sync_at[sync_cycle] = int'(frame % 65536);
+    plan_table(start + 1, special_table);
+
+    // Commit in a phase-1 cycle so that R is plain
+    commit_cycle = start + 241;
+    if ((commit_cycle - sync_cycle) % 2 == 0) commit_cycle++;
+    table_frame = rel_next_at(commit_cycle) + COMMIT_LEAD;
+    commit_at[commit_cycle] = {32'(table_frame), 16'(nsamples), 16'(DEFAULT_ALIGN)};
+  endfunction
+
+  // R in a phase-1 cycle under the scenario ALIGN_DELAY
+  function automatic longint rel_next_at(input longint at);
+    if (at < sync_cycle + 2 * scenario_align) return first_frame;
+    return first_frame + (at - sync_cycle - 2 * scenario_align) / 2 + 1;
+  endfunction
+
+  // Request a commit in the first phase-1 cycle at or after a given cycle
+  function automatic longint plan_commit(input longint at, input int align, input int nsamples);
+    longint frame_c;
+    if ((at - sync_cycle) % 2 == 0) at++;
+    frame_c = rel_next_at(at) + COMMIT_LEAD;
+    commit_at[at] = {32'(frame_c), 16'(nsamples), 16'(align)};
+    return frame_c;
+  endfunction
+
+  function automatic void plan_tail(input longint from, input longint upto, input int tail_lead);
+    for (longint f = from; f <= upto; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) send_empty(l, f, rel_cycle(f) - 2 * tail_lead);
+    end
+  endfunction
+
+  // Random traffic, skew between links, a frame dropped in a burst, the frame number wrap
+  task automatic scenario_random();
+    longint last;
+    longint burst;
+    begin_scenario("random traffic with skew, across the frame number wrap", 65300, $urandom_range(
+                   127, 1));
+    plan_start(70);
+    lead[2] = 40;
+    last = table_frame + 200;
+    burst = table_frame + 50;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (l == 2 && f >= burst - 12 && f <= burst + 14) begin
+          if (f == burst) send_burst(2, f, rel_cycle(f) - 80, 16, 0);
+          else if (f == burst + 2) send_burst(2, f, rel_cycle(f) - 80, 6, 0);
+          else if (f != burst + 1) send_empty(2, f, rel_cycle(f) - 80);
+          continue;
+        end
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    plan_tail(last + 1, last + 90, 20);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // Records at the earliest and latest arrival the specification allows
+  task automatic scenario_bounds();
+    longint last;
+    begin_scenario("link latency at both bounds, full link rate", 1000, $urandom_range(127, 1));
+    last = table_frame + 150;
+    for (int l = 0; l < NUM_LINKS; l++) lead[l] = 30;
+    for (int l = 4; l < NUM_LINKS; l++) send_sync(l, first_frame, sync_cycle + SYNC_SETTLE);
+    for (int l = 0; l < 4; l++) send_sync(l, table_frame, rel_cycle(table_frame) - 152);
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        int channels[$];
+        channels = {$urandom_range(7), 8 + $urandom_range(7)};
+        if (l < 4) begin
+          if (f >= table_frame) send_hits(l, f, rel_cycle(f) - 150, channels);
+        end else if (l < 8 && f >= table_frame) begin
+          send_hits(l, f, rel_cycle(f) - 10, channels);
+        end else begin
+          send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+        end
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // A link beyond the early bound overflows its buffer by exactly six records
+  task automatic scenario_overflow();
+    longint last;
+    longint start;
+    int channels[$];
+    begin_scenario("buffer overflow beyond the early bound", 7000, $urandom_range(127, 1));
+    plan_start(30);
+    start = table_frame + 10;
+    last  = start + 100;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (l == 0) begin
+          if (f <= start - 81) send_empty(0, f, rel_cycle(f) - 40);
+          else if (f >= start && f < start + 64) begin
+            channels = {$urandom_range(7), 8 + $urandom_range(7)};
+            send_hits(0, f, rel_cycle(f) - 168, channels);
+          end else if (f == start + 64) begin
+            channels = {0, 1, 2, 3, 4, 5};
+            send_hits(0, f, rel_cycle(start) - 40, channels, 1'b0);
+            channels = {6};
+            send_hits(0, f, rel_cycle(start) - 10, channels);
+          end else if (f > start + 64) begin
+            send_random(0, f, rel_cycle(f) - 60, 1'b1);
+          end
+          continue;
+        end
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 6, $sformatf(
+          "reference counts %0d overflows, the plan is six",
+          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
+          ));
+  endtask
+
+  // Bursts at the latest arrival, two full frames in a row, and late arrivals
+  task automatic scenario_bursts();
+    longint last;
+    longint frame_a;
+    longint frame_b;
+    longint frame_e;
+    begin_scenario("bursts at the latest arrival and late records", 9000, $urandom_range(127, 1));
+    plan_start(30);
+    for (int l = 0; l < NUM_LINKS; l++) lead[l] = (l == 0) ? 40 : 30;
+    frame_a = table_frame + 20;
+    frame_b = table_frame + 60;
+    frame_e = table_frame + 100;
+    last = table_frame + 140;
+    model.relaxed[(frame_b+1)*64+1] = 1'b1;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        bit quiet;
+        quiet = f >= table_frame;
+        if ((l == 0 || l == 12) && f >= frame_a - 12 && f <= frame_a + 12) begin
+          if (f == frame_a)
+            send_burst(l, f, window_cycle(f) - (l == 0 ? 16 : 19), 16, l == 0 ? 0 : 3);
+          else send_empty(l, f, rel_cycle(f) - 2 * lead[l]);
+        end else if (l == 13 && f == frame_a) begin
+          send_burst(l, f, rel_cycle(f) - 60, 4, 3);
+        end else if (l == 1 && f >= frame_b - 12 && f <= frame_b + 13) begin
+          if (f == frame_b || f == frame_b + 1) send_burst(1, f, window_cycle(frame_b) - 40, 16, 0);
+          else if (f < frame_b) send_empty(1, f, rel_cycle(f) - 60);
+        end else if ((l == 2 || l == 3) && f >= frame_e && f <= frame_e + 9) begin
+          if (f == frame_e) send_empty(l, f, rel_cycle(f) + (l == 2 ? 0 : 7));
+        end else if ((l == 2 || l == 3) && f == frame_e + 10) begin
+          send_empty(l, f, rel_cycle(frame_e) + 8);
+        end else if ((l == 2 || l == 3) && f > frame_e + 10 && f <= frame_e + 40) begin
+          send_empty(l, f, rel_cycle(f) - 60);
+        end else begin
+          send_random(l, f, rel_cycle(f) - 2 * lead[l], quiet);
+        end
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // Every error class, sync records, sync pulses, and counters cleared in mid-run
+  task automatic scenario_errors();
+    longint frame_g;
+    longint frame_h;
+    longint far;
+    longint resume;
+    longint last;
+    longint relock;
+    int channels[$];
+    begin_scenario("error classes, sync handling and counter clear", 2000, $urandom_range(127, 1));
+
+    // Records before the frame sync, the first one in the first cycle after reset
+    emit(0, scenario_start, make_record(first_frame, KIND_HIT, 1'b1, 0, 100));
+    emit(0, scenario_start + 2, make_record(
+         first_frame, KIND_SYNC, 1'b0, 0, int'(first_frame % 65536)));
+    plan_start(30);
+    for (int l = 0; l < NUM_LINKS; l++) lead[l] = 30;
+    link_cycle[4].delete();
+    link_word[4].delete();
+    link_free[4] = sync_cycle + SYNC_SETTLE;
+    emit(4, sync_cycle + SYNC_SETTLE, make_record(first_frame, KIND_EMPTY, 1'b1, 0, 0));
+    emit(4, sync_cycle + SYNC_SETTLE, make_record(first_frame, KIND_HIT, 1'b1, 3, 0));
+    send_sync(4, first_frame, sync_cycle + SYNC_SETTLE);
+
+    frame_g = table_frame + 10;
+    sync_at[counter_cycle(frame_g)] = int'(frame_g % 65536);
+    sync_at[counter_cycle(frame_g+2)] = int'((frame_g + 3) % 65536);
+    sync_at[counter_cycle(frame_g+4)+1] = int'((frame_g + 4) % 65536);
+    for (longint f = first_frame; f <= frame_g + 20; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        longint at;
+        at = rel_cycle(f) - 60;
+        if (f != frame_g && !(l == 4 && f >= frame_g + 3 && f <= frame_g + 7) &&
+            !(l == 8 && f == frame_g + 1) && !(l == 11 && f == frame_g)) begin
+          send_random(l, f, at, f >= table_frame && f < frame_g + 12);
+          continue;
+        end
+        case (l)
+          4: begin
+            if (f == frame_g) send_empty(l, f, at);
+            if (f == frame_g + 3) begin
+              send_sync(l, f, at);
+              send_empty(l, f, at);
+            end
+            if (f == frame_g + 5) begin
+              send_sync(l, frame_g + 8, at);
+              send_empty(l, frame_g + 8, at);
+            end
+          end
+          5: ;
+          6: begin
+            channels = {0, 1};
+            send_hits(l, f, at, channels);
+            emit(l, at, make_record(f, KIND_HIT, 1'b0, 2, 500));
+            emit(l, at, make_record(f - 1, KIND_EMPTY, 1'b1, 0, 0));
+          end
+          7: begin
+            emit(l, at, make_record(f, KIND_HIT, 1'b0, 3, 7000));
+            emit(l, at, make_record(f, KIND_HIT, 1'b0, 3, 9000));
+            emit(l, at, make_record(f, KIND_HIT, 1'b1, 4, 3000));
+          end
+          8: begin
+            if (f == frame_g) begin
+              emit(l, at, make_record(f, KIND_HIT, 1'b0, 0, 2000));
+              emit(l, at, make_record(f, 5, 1'b0, 1, 2000));
+              emit(l, at, make_record(f, KIND_AUX, 1'b0, 0, 2000));
+              emit(l, at, make_record(f, KIND_HIT, 1'b1, 2, 2000));
+            end else begin
+              emit(l, at, make_record(f, 7, 1'b1, 0, 0));
+            end
+          end
+          9: begin
+            emit(l, at, make_record(f, KIND_EMPTY, 1'b0, 0, 0));
+            emit(l, at, make_record(f, KIND_HIT, 1'b1, 5, 4000));
+          end
+          11: begin
+            emit(l, at, make_record(f, KIND_HIT, 1'b0, 0, 4000));
+          end
+          12: begin
+            emit(l, at, make_record(f, KIND_AUX, 1'b0, 1, 100));
+            emit(l, at, make_record(f, KIND_AUX, 1'b0, 1, 200));
+            emit(l, at, make_record(f, KIND_AUX, 1'b0, 3, 300));
+            emit(l, at, make_record(f, KIND_HIT, 1'b1, 0, 4000));
+          end
+          13: begin
+            emit(l, at, make_record(f, KIND_AUX, 1'b0, 1, 150));
+            emit(l, at, make_record(f, KIND_HIT, 1'b0, 10, 4000));
+            emit(l, at, make_record(f, KIND_HIT, 1'b1, 0, 4000));
+          end
+          default: send_random(l, f, at, 1'b1);
+        endcase
+      end
+    end
+
+    // Links that fall behind, and a record far ahead
+    frame_h = frame_g + 60;
+    far = frame_h + 110;
+    last = frame_h + 300;
+    relock = frame_h + 231;
+    for (longint f = frame_g + 21; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        longint at;
+        at = rel_cycle(f) - 60;
+        if (l == 10 && f >= frame_h && f < far) begin
+          if (f == frame_h)
+            emit(l, rel_cycle(far - 132) + 1, make_record(far, KIND_HIT, 1'b0, 0, 1000));
+        end else if (l == 3 && f > frame_h && f < frame_h + 131) begin
+          if (f <= frame_h + 10) send_empty(l, f, rel_cycle(frame_h + 100) + 1);
+        end else if (l == 5 && f > frame_h && f < relock) begin
+          if (f == frame_h + 1) begin
+            resume = rel_cycle(frame_h + 200) + 1;
+            emit(l, resume, make_record(f, KIND_HIT, 1'b1, 7, 5000));
+            emit(l, resume, make_record(f + 1, KIND_EMPTY, 1'b1, 0, 0));
+            emit(l, resume, make_record(f + 2, KIND_EMPTY, 1'b1, 0, 0));
+            send_sync(l, relock, resume + 5);
+          end
+        end else if (l == 5 && f >= relock && f <= relock + 40) begin
+          send_empty(l, f, at);
+        end else begin
+          send_random(l, f, at, f < last - 40);
+        end
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+
+    // Clear in mid-run, with the release of that cycle counted after the clear
+    run_until(rel_cycle(frame_g + 24));
+    $display("link rx: snapshot with clear");
+    check_counters(1'b1);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // Table switch at the first record of frame C inside a burst
+  task automatic scenario_commit();
+    longint last;
+    longint frame_c;
+    longint request;
+    begin_scenario("commit of new calibration during a burst", 3000, $urandom_range(127, 1));
+    plan_start(30);
+    for (int l = 0; l < NUM_LINKS; l++) lead[l] = 30;
+
+    // New gains for link 0 and link 3 channel 0 once the first commit is done
+    request = rel_cycle(table_frame + COMMIT_HOLD) + 30;
+    for (int c = 0; c < CH_PER_LINK; c++) begin
+      logic [31:0] word;
+      word = {1'b1, 15'($urandom_range(12000, 100)), 16'($urandom_range(2000))};
+      write_at[request-20+c] = {32'(c), word};
+    end
+    read_at[request-2] = 5;
+    frame_c = plan_commit(request, DEFAULT_ALIGN, $urandom_range(127, 1));
+    write_at[rel_cycle(frame_c+COMMIT_HOLD)+6] = {32'(3 * CH_PER_LINK), 32'h8123_0456};
+    read_at[rel_cycle(frame_c+COMMIT_HOLD)+8] = 3 * CH_PER_LINK;
+    last = frame_c + 60;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (l == 0 && f >= frame_c - 13 && f <= frame_c + 12) begin
+          if (f == frame_c - 1 || f == frame_c)
+            send_burst(0, f, window_cycle(frame_c - 1) - 30, 8, 0);
+          else send_empty(0, f, rel_cycle(f) - 60);
+          continue;
+        end
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // ALIGN_DELAY lowered to 8, then raised to 88
+  task automatic scenario_align_delay();
+    longint frame_low;
+    longint frame_high;
+    longint last;
+    longint release_low;
+    begin_scenario("ALIGN_DELAY commits and release timing", 4000, 1, 1'b0);
+    frame_low = plan_commit(rel_cycle(table_frame + COMMIT_HOLD) + 20, 8, 1);
+
+    // Releases after frame C jump by 40 frames. Frames up to C+40 are never released, and the
+    // next 12 are released before their records could be read, so links skip C+1 to C+52.
+    release_low = rel_cycle(frame_low);
+    frame_high = frame_low + 41 + COMMIT_LEAD + 20;
+    frame_high = frame_low + 86 + COMMIT_LEAD;
+    commit_at[release_low+2*45+1] = {32'(frame_high), 16'(1), 16'(88)};
+    last = frame_high + 120;
+    for (int l = 0; l < NUM_LINKS; l++) send_sync(l, first_frame, sync_cycle + SYNC_SETTLE);
+    for (longint f = first_frame; f <= last + 60; f++) begin
+      if (f > frame_low && f <= frame_low + 52) continue;
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (f > frame_low - 10 && f <= frame_low)
+          send_empty(l, f, counter_cycle(frame_low - 20) + l);
+        else send_empty(l, f, counter_cycle(f - 10));
+      end
+    end
+    finish_scenario(counter_cycle(last + 89));
+  endtask
+
+  // Reset while links are busy, records in the first cycles after it, then a new run
+  task automatic scenario_reset();
+    longint last;
+    longint reset_cycle;
+    longint start;
+    begin_scenario("reset in mid-traffic", 5000, $urandom_range(127, 1));
+    plan_start(40);
+    last = table_frame + 60;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    reset_cycle = rel_cycle(table_frame + 40) + 1;
+    reset_at[reset_cycle] = 6;
+    sync_at[reset_cycle+5] = 12345;
+    start = reset_cycle + 6;
+    truncate_links(start - 1);
+    emit(3, start, make_record(table_frame + 90, KIND_EMPTY, 1'b1, 0, 0));
+    emit(4, start + 1, make_record(table_frame + 90, KIND_SYNC, 1'b0, 0, 0));
+    read_at[start] = 2 * CH_PER_LINK + 5;
+    plan_setup(start, 30000, $urandom_range(127, 1), 1'b1);
+    plan_start(40);
+    last = table_frame + 120;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+  endtask
+
+  // Run every scenario, or the one named by +scenario=N
+  task automatic run_scenarios();
+    int only;
+    if (!$value$plusargs("scenario=%d", only)) only = 0;
+    if (only == 0 || only == 1) scenario_random();
+    if (only == 0 || only == 2) scenario_bounds();
+    if (only == 0 || only == 3) scenario_overflow();
+    if (only == 0 || only == 4) scenario_bursts();
+    if (only == 0 || only == 5) scenario_errors();
+    if (only == 0 || only == 6) scenario_commit();
+    if (only == 0 || only == 7) scenario_align_delay();
+    if (only == 0 || only == 8) scenario_reset();
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    model = new();
+    cfg   = reset_cfg();
+    $display("link rx: %0d crystal and %0d hodoscope links", NUM_XLINKS, NUM_HLINKS);
+    run_scenarios();
+    check(frames_checked > 0, "no released frame was compared");
+    $display("link rx: %0d released frames compared", frames_checked);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "link receiver test failed");
+    $finish;
+  end
+
+endmodule

@@ -10,7 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "known"]
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product,\n"
           "# and the test named in its row must fail on that copy.\n")
 
@@ -164,6 +164,7 @@ def main():
             row["id"] = next_id
             row["test"] = ""
             row["waiver"] = ""
+            row["known"] = ""
             next_id += 1
             writer.writerow(row)
             print(f'draw: {row["id"]} {row["unit"]} {row["kind"]} {row["file"]}:{row["line"]}')

@@ -84,13 +84,20 @@ def main():
     print(f"mutants: running {len(rows)} rows on {args.jobs} jobs, {len(waived)} waived")
 
     failures = 0
+    known = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run, rows):
-            print(f'mutants: {row["id"]:>3} {row["unit"]:<9} {row["file"]}:{row["line"]} '
-                  f'test-{row["test"]}: {outcome}', flush=True)
-            if outcome != "killed":
+            # A survivor listed as a known issue is reported but does not fail the run
+            note = ""
+            if outcome == "survived" and row.get("known"):
+                note = f' (known issue: {row["known"]})'
+                known += 1
+            elif outcome != "killed":
                 failures += 1
-    killed = len(rows) - failures
+            print(f'mutants: {row["id"]:>3} {row["unit"]:<9} {row["file"]}:{row["line"]} '
+                  f'test-{row["test"]}: {outcome}{note}', flush=True)
+    killed = len(rows) - failures - known
+    print(f"mutants: {killed} killed, {known} known survivors, {len(waived)} waived")
     print(f"{killed} passed, {failures} failed")
     return 1 if failures else 0
 

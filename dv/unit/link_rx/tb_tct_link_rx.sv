@@ -827,6 +827,47 @@ module tb_tct_link_rx;
           ));
   endtask
 
+  // The overflow mark range grows to a frame whose last record is stored, at high frame numbers
+  task automatic scenario_overflow_span();
+    longint last;
+    longint start;
+    int channels[$];
+    begin_scenario("buffer overflow into a complete frame at high frame numbers", 30000,
+                   $urandom_range(127, 1));
+    plan_start(30);
+    start = table_frame + 10;
+    last  = start + 100;
+    for (longint f = first_frame; f <= last; f++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (l == 0) begin
+          if (f <= start - 81) send_empty(0, f, rel_cycle(f) - 40);
+          else if (f >= start && f < start + 64) begin
+            channels = {$urandom_range(7), 8 + $urandom_range(7)};
+            send_hits(0, f, rel_cycle(f) - 168, channels);
+          end else if (f == start + 64) begin
+            channels = {0, 1};
+            send_hits(0, f, rel_cycle(start) - 40, channels);
+          end else if (f == start + 65) begin
+            channels = {2, 3};
+            send_hits(0, f, rel_cycle(start) - 37, channels, 1'b0);
+            channels = {4};
+            send_hits(0, f, rel_cycle(start) - 10, channels);
+          end else if (f > start + 65) begin
+            send_random(0, f, rel_cycle(f) - 60, 1'b1);
+          end
+          continue;
+        end
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 4, $sformatf(
+          "reference counts %0d overflows, the plan is four",
+          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
+          ));
+  endtask
+
   // Bursts at the latest arrival, two full frames in a row, and late arrivals
   task automatic scenario_bursts();
     longint last;
@@ -1110,6 +1151,7 @@ module tb_tct_link_rx;
     if (only == 0 || only == 6) scenario_commit();
     if (only == 0 || only == 7) scenario_align_delay();
     if (only == 0 || only == 8) scenario_reset();
+    if (only == 0 || only == 9) scenario_overflow_span();
   endtask
 
   initial begin

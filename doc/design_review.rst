@@ -8,9 +8,9 @@ A second reading of the same kind followed. Every fault below was fixed in the
 architecture or the specification before the affected RTL was written, except
 where the table says otherwise.
 
-The last column names the test or run that covers the case. A name marked
-*(not yet in the suite)* is a test that the case needs and that does not exist
-yet. The known issues in ``README.rst`` list every such gap.
+The last column names the make target of the test that covers the case. A
+unit test runs as ``make test-NAME`` and a top-level scenario as
+``make test-top-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -28,13 +28,13 @@ yet. The known issues in ``README.rst`` list every such gap.
      - High
      - Candidate ``t`` is always evaluated at the release of ``t+4``, and ``K``
        only masks the window. Every unit offset is constant.
-     - ``top-commit_burst`` *(not yet in the suite)*
+     - ``test-top-commit_burst`` and ``test-seed`` (commits changing K), ``test-top-late_words_k0`` (latency at K = 0)
    * - 2
      - A staging window of 8 frames gives a frame 16 read cycles, so 16 hits, or
        16 tiles and 3 aux records, read one per cycle miss the release.
      - Medium
      - Staging window of 12 frames (24 cycles).
-     - ``unit-link_rx`` *(not yet in the suite)*
+     - ``test-link_rx`` (bursts at the latest arrival)
    * - 3
      - With ``ALIGN_DELAY`` 88 and a link two frames behind at two records per
        frame, 158 records wait against 128 slots, and an overflow drop marked no
@@ -42,7 +42,7 @@ yet. The known issues in ``README.rst`` list every such gap.
      - High
      - Link latency bounded so that at most 64 frames wait in the buffer. An
        overflow drop marks its frame.
-     - ``unit-link_rx`` *(not yet in the suite)*
+     - ``test-link_rx`` (both latency bounds, overflow beyond the bound)
    * - 4
      - Frame index and ring reached back only 1,024 frames. At ``LATENCY`` 1,024
        with a long window every event lost its window, and without a frame tag
@@ -50,7 +50,7 @@ yet. The known issues in ``README.rst`` list every such gap.
      - High
      - Frame index of 2,048 entries with 16-bit frame tags, turnaround bounded,
        data beyond the ring's reach flagged.
-     - ``top-latency_max`` *(not yet in the suite)*
+     - ``test-top-latency_max``
    * - 5
      - With the stream stalled for 1,100 frames in mid-event, the writer laps the
        ring and newer records with the same 10-bit time fields follow a header
@@ -58,14 +58,14 @@ yet. The known issues in ``README.rst`` list every such gap.
      - High
      - Every word is checked against the writer's position as it is read, and
        the event ends with a trailer that holds the word count and flags.
-     - ``unit-readout`` *(not yet in the suite)*
+     - ``test-readout`` (stall of more than the ring in mid-event)
    * - 6
      - After a reset in mid-traffic the trigger ring and frame index return words
        and entries written before the reset.
      - High
      - Words exist only for frames released since reset, and index entries are
        checked by frame tag and a reset-cleared count.
-     - ``top-reset_mid`` *(not yet in the suite)*
+     - ``test-top-reset_mid``, ``test-trig_out`` and ``test-readout`` (reset with words and records in flight)
    * - 7
      - Energy-distance decided from the CORDIC radius fails a cluster exactly on
        the boundary (R = 50 mm, F = 4, E = 100, threshold 300).
@@ -85,7 +85,7 @@ yet. The known issues in ``README.rst`` list every such gap.
        64 cycles.
      - Medium
      - Commit lead of 48 frames (96 cycles).
-     - ``top-commit_burst`` *(not yet in the suite)*
+     - ``test-single`` (new coefficients in mid-traffic)
    * - 10
      - After a reset of the block alone, its frame counter restarts at 0 while the
        front ends run on. Every record then looks late or early for ever, and
@@ -93,7 +93,7 @@ yet. The known issues in ``README.rst`` list every such gap.
      - High
      - Frame sync input. After reset the counter waits for the system frame
        number, and link records are dropped and counted as unlocked until then.
-     - ``top-reset_mid`` *(not yet in the suite)*
+     - ``test-top-reset_mid``, ``test-link_rx`` (reset in mid-traffic)
    * - 11
      - An L1 accept held in the queue by about 65,536 frames of backpressure
        matches a 16-bit frame tag of a newer frame and returns its records,
@@ -102,13 +102,13 @@ yet. The known issues in ``README.rst`` list every such gap.
      - Every queued accept tracks whether its window is written and whether it
        has left the index, frame by frame. An expired accept is sent as a flagged
        event without records.
-     - ``unit-readout`` *(not yet in the suite)*
+     - ``test-readout`` (accept held until its window leaves the index)
    * - 12
      - At full load (22 words per frame) a ring of 16,384 words holds 744 frames,
        so at ``LATENCY`` 1,024 every event has lost its triggered frame.
      - High
      - Ring of 65,536 words, which covers the frame index at the worst-case load.
-     - ``top-latency_max`` *(not yet in the suite)*
+     - ``test-top-full_load_latency_max``
    * - 13
      - Records are read from the link buffer in order and only for frames in the
        12-frame staging window. Two consecutive frames of 16 hits on one link
@@ -118,7 +118,7 @@ yet. The known issues in ``README.rst`` list every such gap.
      - Not fixed. Deeper staging costs about 1 Mbit of storage in the large
        build. The limit is stated in the specification and listed as a known
        issue.
-     - ``unit-link_rx`` *(not yet in the suite)*
+     - ``test-link_rx`` (two consecutive frames of 16 hits, whose loss it checks against the specification)
    * - 14
      - A link about 200 frames behind is compared modulo 256 with the release
        pointer, looks 56 frames early, and is merged into frames 256 later
@@ -127,4 +127,4 @@ yet. The known issues in ``README.rst`` list every such gap.
      - Each link extends its frame numbers to 16 bits from its own sequence, a
        record more than 128 frames behind unlocks the link, and only a sync
        record relocks it.
-     - ``unit-link_rx`` *(not yet in the suite)*
+     - ``test-link_rx`` (links 100 and 200 frames behind)

@@ -1,0 +1,23 @@
+# Synthesis target
+
+SYNTH_BUILD ?= large
+SYNTH_TOP ?= tct_top
+SYNTH_RESET ?= i_rst_n
+SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_DIR = build/synth/$(SYNTH_BUILD)
+
+# Units kept as modules, so that each gets its own figures
+SYNTH_UNITS ?= tct_timebase tct_link_rx tct_seed tct_compact tct_single tct_trig_out tct_readout tct_csr
+
+.PHONY: synth
+
+synth:
+	@test -f rtl/$(SYNTH_BUILD).f || { echo "synth: rtl/$(SYNTH_BUILD).f is missing"; exit 1; }
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(SYNTH_BUILD) build, top $(SYNTH_TOP), log in $(SYNTH_DIR)/synth.log"
+	gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
+	  $(SYNTH_RESET) $(SYNTH_THREADS) $(SYNTH_UNITS) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@cat $(SYNTH_DIR)/units.rpt
+	@cat $(SYNTH_DIR)/worst_paths.rpt

@@ -1,0 +1,236 @@
+# Synthesis at the slow corner
+
+if {[llength $argv] < 7} {
+  puts stderr "synth: expected TOP FILE_LIST SDC OUT_DIR RESET THREADS UNIT_MODULES..."
+  exit 2
+}
+lassign $argv top file_list sdc_file out_dir reset_input threads
+set unit_modules [lrange $argv 6 end]
+
+proc value_or {figures key default} {
+  if {[dict exists $figures $key]} {
+    return [dict get $figures $key]
+  }
+  return $default
+}
+
+proc progress {text} {
+  puts "synth: $text"
+  flush stdout
+}
+
+# Collect sources and defines from the file list
+proc read_file_list {path} {
+  set base [file dirname [file normalize $path]]
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  set files {}
+  set defines {}
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "+define+*" $line]} {
+      foreach name [lrange [split $line +] 2 end] {
+        if {$name ne ""} {
+          lappend defines $name
+        }
+      }
+    } elseif {[regexp {^[-+]} $line]} {
+      error "synth: $path: line not understood: $line"
+    } else {
+      lappend files [file join $base $line]
+    }
+  }
+  return [list $files $defines]
+}
+
+# Libraries of the slow corner, macros last because the first library sets the units
+set platform_dir $env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform_dir/lib/NLDM
+set macros {fakeram7_256x32 fakeregfile_128x64}
+set libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+set lefs [list \
+  $platform_dir/lef/asap7_tech_1x_201209.lef \
+  $platform_dir/lef/asap7sc7p5t_28_R_1x_220121a.lef]
+foreach macro $macros {
+  lappend libs $lib_dir/$macro.lib
+  lappend lefs $platform_dir/lef/$macro.lef
+}
+
+progress "reading [llength $libs] libraries and [llength $lefs] LEF files"
+read_liberty $libs
+read_lef $lefs
+
+# Bar the cells that the layout flow bars
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Read the design
+lassign [read_file_list $file_list] files defines
+progress "reading [llength $files] sources of $top from $file_list (defines: [join $defines {, }])"
+set read_options [list -top $top]
+foreach name $defines {
+  lappend read_options -define $name
+}
+read_rtl {*}$read_options $files
+
+# Keep each unit as a module so that its figures can be reported
+set_keep_hierarchy {*}$unit_modules
+set_reset_inputs $reset_input
+set_design_rules -same_polarity
+set_thread_count $threads
+
+# Buffer nets to four or more data pins here, so that the slack of each unit is not set by
+# unbuffered nets that the layout would repair anyway
+set_layout_estimate -figures {pin_trees 4}
+
+progress "reading constraints $sdc_file"
+read_sdc $sdc_file
+
+progress "synthesizing with $threads threads"
+set start [clock seconds]
+synthesize
+progress "synthesized in [expr {[clock seconds] - $start}] s"
+
+# Write the netlist and the tool reports
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+progress "wrote $out_dir/$top.v"
+
+# Group a full name by its unit instance
+proc unit_of {name} {
+  set parts [split $name /]
+  if {[llength $parts] < 2} {
+    return top
+  }
+  return [lindex $parts 0]
+}
+
+# Count cells, area, flops and macros by unit
+progress "counting cells by unit"
+set units {}
+set figures {}
+foreach cell [get_cells -hierarchical *] {
+  set unit [unit_of [get_full_name $cell]]
+  if {$unit ni $units} {
+    lappend units $unit
+  }
+  dict incr figures $unit,cells
+  dict set figures $unit,area [expr {[value_or $figures $unit,area 0.0] + [get_property $cell area]}]
+  if {[get_property $cell is_macro]} {
+    dict incr figures $unit,macros
+  }
+}
+foreach cell [all_registers -cells] {
+  if {![get_property $cell is_macro]} {
+    dict incr figures [unit_of [get_full_name $cell]],flops
+  }
+}
+
+# Find the worst setup slack of each unit and of each register group
+progress "timing endpoints by unit"
+set endpoints [concat [all_registers -data_pins] [all_outputs]]
+set groups {}
+foreach pin $endpoints {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  set name [get_full_name $pin]
+  set unit [unit_of $name]
+  if {![dict exists $figures $unit,slack] || $slack < [dict get $figures $unit,slack]} {
+    dict set figures $unit,slack $slack
+  }
+  regsub {\$[^/]*/[A-Za-z_]+$} $name {} signal
+  regsub -all {\[[0-9]+\]} $signal {[*]} group
+  if {![dict exists $groups $group] || $slack < [lindex [dict get $groups $group] 0]} {
+    dict set groups $group [list $slack $pin]
+  }
+}
+
+# Take the worst estimate of the layout from the estimate report
+set channel [open $out_dir/estimate.rpt r]
+set estimate_text [read $channel]
+close $channel
+set estimate_slack none
+foreach {match value} [regexp -all -inline {slack (-?[0-9.]+)} $estimate_text] {
+  if {$estimate_slack eq "none" || $value < $estimate_slack} {
+    set estimate_slack $value
+  }
+}
+
+# Write the table by unit
+set channel [open $out_dir/units.rpt w]
+puts $channel [format "%-12s %10s %12s %9s %7s %10s" unit cells area_um2 flops macros slack_ps]
+set total_cells 0
+set total_area 0.0
+set total_flops 0
+set total_macros 0
+foreach unit $units {
+  set cells [value_or $figures $unit,cells 0]
+  set area [value_or $figures $unit,area 0.0]
+  set flops [value_or $figures $unit,flops 0]
+  set macro_count [value_or $figures $unit,macros 0]
+  set slack [value_or $figures $unit,slack none]
+  if {$slack ne "none"} {
+    set slack [format %.1f $slack]
+  }
+  puts $channel [format "%-12s %10d %12.1f %9d %7d %10s" $unit $cells $area $flops $macro_count $slack]
+  incr total_cells $cells
+  set total_area [expr {$total_area + $area}]
+  incr total_flops $flops
+  incr total_macros $macro_count
+}
+set worst_slack [worst_slack -max]
+puts $channel [format "%-12s %10d %12.1f %9d %7d %10.1f" total $total_cells $total_area $total_flops $total_macros $worst_slack]
+close $channel
+
+# Report the ten worst register groups, one path each
+set ranked [lsort -real -index 1 [lmap {group entry} $groups {list $group [lindex $entry 0] [lindex $entry 1]}]]
+set channel [open $out_dir/worst_paths.rpt w]
+puts $channel [format "%10s  %s" slack_ps "start -> end"]
+set rank 0
+foreach entry [lrange $ranked 0 9] {
+  lassign $entry group slack pin
+  incr rank
+  report_checks -to $pin > $out_dir/path_$rank.rpt
+  set path_channel [open $out_dir/path_$rank.rpt r]
+  set path_text [read $path_channel]
+  close $path_channel
+  set start_point unknown
+  regexp {Startpoint ([^,[:space:]]+)} $path_text match start_point
+  puts $channel [format "%10.1f  %s -> %s" $slack $start_point [get_full_name $pin]]
+}
+close $channel
+
+# Write the summary and judge the estimate
+set channel [open $out_dir/summary.txt w]
+puts $channel "top: $top"
+puts $channel "cells: $total_cells"
+puts $channel "area_um2: [format %.1f $total_area]"
+puts $channel "flops: $total_flops"
+puts $channel "macros: $total_macros"
+puts $channel "estimate_slack_ps: $estimate_slack"
+puts $channel "unrepaired_slack_ps: [format %.1f $worst_slack]"
+close $channel
+progress "wrote units.rpt, worst_paths.rpt and summary.txt in $out_dir"
+
+if {$estimate_slack eq "none"} {
+  puts stderr "synth: no timed path in the estimate report"
+  exit 1
+}
+if {$estimate_slack < 0} {
+  puts stderr "synth: the clock is missed by [expr {-$estimate_slack}] ps by the estimate of the layout"
+  exit 1
+}
+progress "clock met with $estimate_slack ps to spare by the estimate of the layout"

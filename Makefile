@@ -5,6 +5,7 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 include dv/tb/top.mk
+include tools/synth.mk
 
 TOP := tct_top
 BUILDS := large small formal

@@ -37,13 +37,14 @@ def apply(row, copy):
     if not path.exists():
         return "line gone"
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines):
+
+    # Follow a line that edits above it have moved, taking the nearest copy of its text
+    matches = [number for number, text in enumerate(lines)
+               if text.rstrip("\n").partition("//")[0].rstrip() == row["old"]]
+    if not matches:
         return "line gone"
-    text = lines[index]
-    code, _, comment = text.rstrip("\n").partition("//")
-    if code.rstrip() != row["old"]:
-        return "line gone"
+    index = min(matches, key=lambda number: abs(number - (int(row["line"]) - 1)))
+    comment = lines[index].rstrip("\n").partition("//")[2]
     lines[index] = row["new"] + (" //" + comment if comment else "") + "\n"
     path.write_text("".join(lines))
     return ""

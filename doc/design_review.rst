@@ -33,7 +33,8 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - A staging window of 8 frames gives a frame 16 read cycles, so 16 hits, or
        16 tiles and 3 aux records, read one per cycle miss the release.
      - Medium
-     - Staging window of 12 frames (24 cycles).
+     - Staging window of 12 frames (24 cycles). It became 14 frames (28 cycles)
+       when the calibration pipeline was deepened to meet the clock.
      - ``test-link_rx`` (bursts at the latest arrival)
    * - 3
      - With ``ALIGN_DELAY`` 88 and a link two frames behind at two records per
@@ -111,13 +112,13 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - ``test-top-full_load_latency_max``
    * - 13
      - Records are read from the link buffer in order and only for frames in the
-       12-frame staging window. Two consecutive frames of 16 hits on one link
-       leave the second frame's last ten hits late, so the buffer absorbs only
-       about 20 records of backlog.
+       staging window. With the 12-frame window of the plan, two consecutive
+       frames of 16 hits on one link leave the second frame's last ten hits late,
+       so the buffer absorbs only about 20 records of backlog.
      - Medium
-     - Not fixed. Deeper staging costs about 1 Mbit of storage in the large
-       build. The limit is stated in the specification and listed as a known
-       issue.
+     - Not fixed. Staging deep enough for the whole buffer costs about 1 Mbit of
+       storage in the large build. The limit is stated in the specification and
+       listed as a known issue.
      - ``test-link_rx`` (two consecutive frames of 16 hits, whose loss it checks against the specification)
    * - 14
      - A link about 200 frames behind is compared modulo 256 with the release

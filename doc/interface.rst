@@ -117,7 +117,7 @@ frame is ``S``. Frames before ``S`` are never released, and records for them are
 late. When a commit lowers ``ALIGN_DELAY``, the frames that the jump passes are
 never released and have no trigger word and no records. A released frame whose
 frame ``F + 4`` was passed over is not evaluated for clusters, so its word has no
-singles bits and it has no records. The frames released in the 12 frames after
+singles bits and it has no records. The frames released in the 14 frames after
 the jump can lose records that were still waiting in a link buffer. When a commit
 raises ``ALIGN_DELAY``, releases pause until the counter has caught up.
 ``ALIGN_DELAY`` is 8 to 88.
@@ -301,7 +301,7 @@ Classification
 
 Every record that is not dropped earlier enters the link buffer of 128 records.
 The reader takes one record per cycle from the buffer for frames in the staging
-window ``[R, R+12)``. A record for a later frame waits in the buffer. A hit
+window ``[R, R+14)``. A record for a later frame waits in the buffer. A hit
 record is calibrated and stored in the staging slot of its frame.
 
 .. list-table::
@@ -358,8 +358,8 @@ A link's records for frame ``F`` must arrive no earlier than counter value
 ``F + ALIGN_DELAY - 75``, so at most 64 frames wait in the buffer at the full
 link rate of one record per cycle. They must arrive early enough to be stored
 before frame ``F`` is released. A record passes from the link port to the
-staging slot in at most 8 cycles when the buffer holds no earlier record. A
-frame spends 24 cycles in the staging window, so a frame of 16 hits, or of 16
+staging slot in at most 12 cycles when the buffer holds no earlier record. A
+frame spends 28 cycles in the staging window, so a frame of 16 hits, or of 16
 tiles and 3 aux records on a hodoscope link, whose records are all in the buffer
 when the frame enters the window, meets its release.
 

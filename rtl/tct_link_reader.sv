@@ -38,7 +38,7 @@ module tct_link_reader
 );
 
   // The calibration result appears this many cycles after its inputs
-  localparam int CALIB_STAGES = 4;
+  localparam int CALIB_STAGES = 7;
   localparam int DATA_W = GAIN_W + PED_W;
   localparam int AUX_LINE_W = $clog2(NUM_AUX);
   localparam logic [NSAMP_W-1:0] NSAMPLES_RESET = NSAMP_W'(1);

@@ -45,7 +45,7 @@ module tct_link_rx
 
   localparam int LANE_W = TABLE_ADDR_W - CH_W;
 
-  // Slots are indexed by the low frame bits. Sixteen slots cover the 12-frame window and keep the
+  // Slots are indexed by the low frame bits. Sixteen slots cover the 14-frame window and keep the
   // mapping continuous across the wrap of the 16-bit frame number.
   localparam int SLOT_COUNT = 16;
   localparam int SLOT_W = $clog2(SLOT_COUNT);
@@ -54,6 +54,11 @@ module tct_link_rx
   localparam int MON_LINK_W = 7;
   localparam int MON_COUNTER_LSB = 2;
   localparam int MON_LINK_LSB = 5;
+
+  logic    [ NUM_LINKS-1:0]                             link_valid_r;
+  logic    [ NUM_LINKS-1:0][           31:0]            link_data_r;
+  frame_t                                               arrival_open_r;
+  logic                                                 arrival_synced_r;
 
   frame_t                                               open_frame;
   frame_t                                               previous_next_r;
@@ -89,6 +94,24 @@ module tct_link_rx
 
   // Oldest frame still open after this cycle, so a record for frame R in its release cycle is late
   assign open_frame = i_rel_next + FRAME_W'(i_rel_valid);
+
+  // Register the records at the port. The open frame and the sync state of the arrival cycle are
+  // registered with them, so that the checker classifies each record as it stood on arrival.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_valid_r     <= '0;
+      arrival_open_r   <= '0;
+      arrival_synced_r <= 1'b0;
+    end else begin
+      link_valid_r     <= i_link_valid;
+      arrival_open_r   <= open_frame;
+      arrival_synced_r <= i_synced;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_data_r <= i_link_data;
+  end
 
   // Clear the released slot and any slot passed by a lowered delay, one cycle after the release
   assign clear_span = i_rel_frame - previous_next_r;
@@ -127,9 +150,10 @@ module tct_link_rx
     ) u_lane (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
-        .i_link_valid    (i_link_valid[link]),
-        .i_link_data     (i_link_data[link]),
-        .i_synced        (i_synced),
+        .i_link_valid    (link_valid_r[link]),
+        .i_link_data     (link_data_r[link]),
+        .i_synced        (arrival_synced_r),
+        .i_arrival_open  (arrival_open_r),
         .i_open_frame    (open_frame),
         .i_rel_valid     (i_rel_valid),
         .i_rel_frame     (i_rel_frame),

@@ -56,7 +56,7 @@ package tct_pkg;
   localparam int NUM_CAL_ENTRIES = NUM_LINKS * CH_PER_LINK;
   localparam int NUM_AUX = 3;
   localparam int MAX_CLUSTERS = 4;
-  localparam int STAGE_FRAMES = 12;
+  localparam int STAGE_FRAMES = 14;
   localparam int HISTORY_FRAMES = 9;
   localparam int K_MAX = 4;
   localparam int NUM_SOURCES = 17;

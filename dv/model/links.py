@@ -10,7 +10,7 @@ from build import (
 from regs import LINK_COUNT
 
 # Cycles from the link port to the staging slot with an empty buffer
-STORE_LIMIT = 8
+STORE_LIMIT = 12
 
 
 @dataclass

@@ -11,26 +11,37 @@ module tct_calib_check
 );
 
   localparam int WIDE_W = 48;
+  localparam int DIFF_LOW_W = 12;
   localparam int GAIN_LOW_W = 8;
+  localparam int QUARTERS = 4;
 
-  energy_t                  dut_energy;
-  energy_t                  ref_energy;
-  logic signed [WIDE_W-1:0] exact_diff;
-  logic signed [WIDE_W-1:0] exact_low;
-  logic signed [WIDE_W-1:0] exact_high;
-  logic signed [WIDE_W-1:0] stage_low;
-  logic signed [WIDE_W-1:0] stage_high;
-  logic signed [WIDE_W-1:0] stage_raw;
-  logic signed [WIDE_W-1:0] stage_pedestal;
-  logic signed [WIDE_W-1:0] stage_nsamples;
-  logic signed [WIDE_W-1:0] stage_gain;
-  logic signed [WIDE_W-1:0] expected_low_r;
-  logic signed [WIDE_W-1:0] expected_high_r;
-  logic signed [WIDE_W-1:0] delay_low_r;
-  logic signed [WIDE_W-1:0] delay_high_r;
-  energy_t     [       1:0] expected_r;
+  // Cycles from the inputs to the difference, and from the partial products to the energy
+  localparam int DIFF_DELAY = 2;
+  localparam int ROUND_DELAY = 3;
+  localparam int FILL_W = DIFF_DELAY + 2 + ROUND_DELAY;
+
+  energy_t                                   dut_energy;
+  energy_t                                   ref_energy;
+  logic signed [     WIDE_W-1:0]             exact_diff;
+  logic signed [     WIDE_W-1:0]             stage_raw;
+  logic signed [     WIDE_W-1:0]             stage_pedestal;
+  logic signed [     WIDE_W-1:0]             stage_nsamples;
+  logic signed [     WIDE_W-1:0]             stage_diff;
+  logic signed [     WIDE_W-1:0]             stage_diff_low;
+  logic signed [     WIDE_W-1:0]             stage_diff_high;
+  logic signed [     WIDE_W-1:0]             stage_gain_low;
+  logic signed [     WIDE_W-1:0]             stage_gain_high;
+  logic signed [   QUARTERS-1:0][WIDE_W-1:0] stage_quarter;
+  logic signed [     WIDE_W-1:0]             stage_low;
+  logic signed [     WIDE_W-1:0]             stage_high;
+  logic signed [ DIFF_DELAY-1:0][WIDE_W-1:0] expected_diff_r;
+  logic        [ DIFF_DELAY-1:0][GAIN_W-1:0] gain_r;
+  logic signed [   QUARTERS-1:0][WIDE_W-1:0] expected_quarter_r;
+  logic signed [     WIDE_W-1:0]             expected_low_r;
+  logic signed [     WIDE_W-1:0]             expected_high_r;
+  energy_t     [ROUND_DELAY-1:0]             expected_r;
   // The fill marks start at zero so that the first results are not compared
-  logic        [       3:0] filled_r = '0;
+  logic        [     FILL_W-1:0]             filled_r = '0;
 
   tct_calib u_dut (
       .i_clk     (i_clk),
@@ -41,16 +52,24 @@ module tct_calib_check
       .o_energy  (dut_energy)
   );
 
-  // Exact partial products of the inputs, in wide arithmetic
+  // Exact difference of the inputs, in wide arithmetic
   assign stage_raw = WIDE_W'(i_raw);
   assign stage_pedestal = WIDE_W'(i_pedestal);
   assign stage_nsamples = WIDE_W'(i_nsamples);
-  assign stage_gain = WIDE_W'(i_gain);
   assign exact_diff = stage_raw * 16 - stage_pedestal * stage_nsamples;
-  assign exact_low = exact_diff * (stage_gain % 256);
-  assign exact_high = exact_diff * (stage_gain / 256);
 
-  // The partial product registers as wide numbers
+  // Halves of the difference register and bytes of the gain that came with it
+  assign stage_diff = WIDE_W'(u_dut.diff_r);
+  assign stage_diff_low = stage_diff & ((WIDE_W'(1) <<< DIFF_LOW_W) - 1);
+  assign stage_diff_high = stage_diff >>> DIFF_LOW_W;
+  assign stage_gain_low = WIDE_W'(gain_r[DIFF_DELAY-1]) % 256;
+  assign stage_gain_high = WIDE_W'(gain_r[DIFF_DELAY-1]) / 256;
+
+  // Products of the halves and partial products as wide numbers
+  assign stage_quarter[0] = WIDE_W'(u_dut.low_by_low_r);
+  assign stage_quarter[1] = WIDE_W'(u_dut.low_by_high_r);
+  assign stage_quarter[2] = WIDE_W'(u_dut.high_by_low_r);
+  assign stage_quarter[3] = WIDE_W'(u_dut.high_by_high_r);
   assign stage_low = WIDE_W'(u_dut.part_low_r);
   assign stage_high = WIDE_W'(u_dut.part_high_r);
 
@@ -61,23 +80,40 @@ module tct_calib_check
   );
 
   always_ff @(posedge i_clk) begin
-    expected_low_r <= exact_low;
-    expected_high_r <= exact_high;
-    delay_low_r <= expected_low_r;
-    delay_high_r <= expected_high_r;
-    expected_r <= {expected_r[0], ref_energy};
-    filled_r <= {filled_r[2:0], 1'b1};
+    expected_diff_r <= {expected_diff_r[DIFF_DELAY-2:0], exact_diff};
+    gain_r <= {gain_r[DIFF_DELAY-2:0], i_gain};
+    expected_quarter_r[0] <= stage_diff_low * stage_gain_low;
+    expected_quarter_r[1] <= stage_diff_low * stage_gain_high;
+    expected_quarter_r[2] <= stage_diff_high * stage_gain_low;
+    expected_quarter_r[3] <= stage_diff_high * stage_gain_high;
+    expected_low_r <= stage_quarter[0] + stage_quarter[2] * 4096;
+    expected_high_r <= stage_quarter[1] + stage_quarter[3] * 4096;
+    expected_r <= {expected_r[ROUND_DELAY-2:0], ref_energy};
+    filled_r <= {filled_r[FILL_W-2:0], 1'b1};
   end
 
-  // Stages 1 and 2 hold the exact partial products of the inputs two cycles earlier
+  // The difference register holds the exact difference of the inputs
+  a_difference :
+  assert property (@(posedge i_clk) !filled_r[DIFF_DELAY-1] ||
+      (stage_diff == expected_diff_r[DIFF_DELAY-1]));
+
+  // Each half of the difference times each gain byte is exact
+  for (genvar quarter = 0; quarter < QUARTERS; quarter++) begin : g_quarter
+    a_quarter :
+    assert property (@(posedge i_clk) !filled_r[DIFF_DELAY] ||
+        (stage_quarter[quarter] == expected_quarter_r[quarter]));
+  end
+
+  // The partial products join the halves exactly
   a_partial_low :
-  assert property (@(posedge i_clk) !filled_r[1] || (stage_low == delay_low_r));
+  assert property (@(posedge i_clk) !filled_r[DIFF_DELAY+1] || (stage_low == expected_low_r));
 
   a_partial_high :
-  assert property (@(posedge i_clk) !filled_r[1] || (stage_high == delay_high_r));
+  assert property (@(posedge i_clk) !filled_r[DIFF_DELAY+1] || (stage_high == expected_high_r));
 
-  // Stages 3 and 4 round and clamp whatever the partial product registers held
+  // The later stages round and clamp whatever the partial product registers held
   a_rounding :
-  assert property (@(posedge i_clk) !filled_r[3] || (dut_energy == expected_r[1]));
+  assert property (@(posedge i_clk) !filled_r[FILL_W-1] ||
+      (dut_energy == expected_r[ROUND_DELAY-1]));
 
 endmodule

@@ -780,7 +780,7 @@ module tb_tct_link_rx;
         if (l < 4) begin
           if (f >= table_frame) send_hits(l, f, rel_cycle(f) - 150, channels);
         end else if (l < 8 && f >= table_frame) begin
-          send_hits(l, f, rel_cycle(f) - 10, channels);
+          send_hits(l, f, rel_cycle(f) - PORT_TO_STORE - 2, channels);
         end else begin
           send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
         end
@@ -896,9 +896,9 @@ module tb_tct_link_rx;
           if (f == frame_b || f == frame_b + 1) send_burst(1, f, window_cycle(frame_b) - 40, 16, 0);
           else if (f < frame_b) send_empty(1, f, rel_cycle(f) - 60);
         end else if ((l == 2 || l == 3) && f >= frame_e && f <= frame_e + 9) begin
-          if (f == frame_e) send_empty(l, f, rel_cycle(f) + (l == 2 ? 0 : 7));
+          if (f == frame_e) send_empty(l, f, rel_cycle(f) + (l == 2 ? 0 : 6));
         end else if ((l == 2 || l == 3) && f == frame_e + 10) begin
-          send_empty(l, f, rel_cycle(frame_e) + 8);
+          send_empty(l, f, rel_cycle(f) - PORT_TO_STORE - 1);
         end else if ((l == 2 || l == 3) && f > frame_e + 10 && f <= frame_e + 40) begin
           send_empty(l, f, rel_cycle(f) - 60);
         end else begin

@@ -5,8 +5,8 @@ package tct_link_model_pkg;
   import tct_pkg::*;
 
   // Storage bounds that the link latency rules promise
-  localparam int PORT_TO_STORE = 8;
-  localparam int READ_TO_STORE = 5;
+  localparam int PORT_TO_STORE = 12;
+  localparam int READ_TO_STORE = 8;
   localparam int SYNC_SETTLE = 4;
   localparam int QUIET_CYCLES = 12;
 

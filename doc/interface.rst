@@ -328,15 +328,19 @@ record is calibrated and stored in the staging slot of its frame.
    * - Record arriving at a full buffer
      - Dropped, frames marked
      - ``OVERFLOW``
-   * - Frame released with no record of it read from the link buffer
+   * - Frame released with no record of it at the staging write before the release
      - Frame marked
      - ``MISSING``
-   * - Frame released with records but without its last record
+   * - Frame released with records at the staging write but without its last record
      - Frame marked
      - ``INCOMPLETE``
 
-The checks on arrival (unlocked, duplicate by step, late, 128 or more above
-``R``, full buffer) drop a record before it enters the buffer. Every other record
+The checks on arrival drop a record before it enters the buffer. They are made
+in this order, and the first that applies decides: unlocked, more than 128 frames
+below ``R`` (late, and the link unlocks), duplicate by step, below ``R`` (late),
+128 or more above ``R`` (protocol), full buffer (overflow). A record dropped as a
+duplicate or as 128 or more above ``R`` changes neither ``cur`` nor the closed
+state of its frame. Every other record
 enters the buffer and takes a place in it, and the remaining checks are made when
 it is read. A record dropped there (reserved kind, aux on a crystal link, aux
 channel above 2, empty without ``LAST``, switched-off channel, second hit or aux)
@@ -348,8 +352,9 @@ link.
 
 A frame released with any mark from any link carries the alignment-error flag.
 Clusters and trigger records of that frame carry it into the readout. A late
-record is never stored in another frame, and its own frame was already marked
-missing or incomplete at its release. Each counter is 32 bits per link and wraps.
+record is never stored in another frame. Its own frame was already marked missing
+or incomplete at its release, unless the frame was never released or the link was
+relocked to an earlier frame. Each counter is 32 bits per link and wraps.
 
 Link latency
 ~~~~~~~~~~~~
@@ -960,12 +965,14 @@ Commit
 
 Shadow registers and tables hold what software writes. The logic uses active
 copies. Writing 1 to ``COMMIT`` picks the commit frame ``C = R + 48`` and sets
-``PENDING``. Every
-unit copies the shadow to its active configuration at the start of its own
-processing of frame ``C``, so every frame is processed entirely under one
-configuration. When a lowered ``ALIGN_DELAY`` skips frame ``C``, a unit switches
-at the first frame after ``C`` that it processes. The link readers switch calibration at their first record of
-frame ``C`` or later, or when frame ``C`` is released, whichever comes first.
+``PENDING``. Every unit copies the shadow to its active configuration at the
+start of its own processing of frame ``C``, so every frame is processed entirely
+under one configuration. When a lowered ``ALIGN_DELAY`` skips frame ``C``, a unit
+switches at the first frame after ``C`` that it processes. In a link reader, a
+record of frame ``C`` or later that is read before frame ``C`` is released uses
+the new calibration table, and every other record the table in force before the
+commit. The new table is in force for every record from the release of frame
+``C`` on.
 ``PENDING`` clears at the first release of frame ``C + 32`` or later, and the
 commit-done interrupt bit is set.
 

@@ -6,6 +6,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 include dv/tb/top.mk
 include tools/synth.mk
+include dv/formal/formal.mk
 
 TOP := tct_top
 BUILDS := large small formal

@@ -427,8 +427,8 @@ a seed in frame ``t`` when its energy in frame ``t`` is at or above
 ``SEED_THRESHOLD`` and that hit has the largest key among every hit of the 3x3
 crystals around ``c`` within the window. Crystals beyond an array edge or across
 the beam gap count as empty. Because the key is a strict order, equal neighbours
-give exactly one seed, and no two seeds lie within each other's 3x3 window in
-overlapping time windows.
+give exactly one seed, and no two seeds of frames at most ``K`` apart lie within
+each other's 3x3 window.
 
 The cluster energy ``E`` is the 17-bit sum of the best-hit energies of the nine
 crystals. The hit count ``N`` is the number of the nine crystals with a hit in
@@ -973,8 +973,9 @@ record of frame ``C`` or later that is read before frame ``C`` is released uses
 the new calibration table, and every other record the table in force before the
 commit. The new table is in force for every record from the release of frame
 ``C`` on.
-``PENDING`` clears at the first release of frame ``C + 32`` or later, and the
-commit-done interrupt bit is set.
+``PENDING`` clears at the 32nd release after the first release of frame ``C``
+or later, which is the release of frame ``C + 32`` unless a lowered
+``ALIGN_DELAY`` skipped frames, and the commit-done interrupt bit is set.
 
 ``ALIGN_DELAY`` and ``LATENCY`` are run constants. A commit request while
 ``CTRL.TRIG_OUT_EN`` is 1, whose shadow value of either differs from its active

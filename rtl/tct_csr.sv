@@ -61,6 +61,7 @@ module tct_csr
   localparam int BEFORE_RESET = 2;
   localparam int AFTER_RESET = 2;
   localparam int WORD_LIMIT_RESET = 4095;
+  localparam int HOLD_W = $clog2(COMMIT_HOLD);
   localparam int XMIN_RESET = -32;
 
   // Interrupt bits
@@ -340,8 +341,10 @@ module tct_csr
   logic                                      refused_nxt;
   frame_t                                    commit_frame_r;
   frame_t                                    commit_frame_nxt;
-  frame_t                                    done_frame_r;
-  frame_t                                    done_frame_nxt;
+  logic                                      reached_r;
+  logic                                      reached_nxt;
+  logic     [    HOLD_W-1:0]                 hold_count_r;
+  logic     [    HOLD_W-1:0]                 hold_count_nxt;
   logic                                      mismatch_r;
   logic                                      mismatch_nxt;
   logic     [     IRQ_W-1:0]                 irq_status_r;
@@ -508,17 +511,25 @@ module tct_csr
   // Track the commit frame. Compare by distance so that releases skipped by a lower ALIGN_DELAY
   // still end the commit.
   assign commit_reached = pending_r && i_rel_valid && frame_reached(i_rel_frame, commit_frame_r);
-  assign commit_done = pending_r && i_rel_valid && frame_reached(i_rel_frame, done_frame_r);
+  assign commit_done = pending_r && reached_r && i_rel_valid
+      && (hold_count_r == HOLD_W'(COMMIT_HOLD - 1));
 
   always_comb begin
     pending_nxt = pending_r;
     refused_nxt = refused_r;
     commit_frame_nxt = commit_frame_r;
-    done_frame_nxt = done_frame_r;
+    reached_nxt = reached_r;
+    hold_count_nxt = hold_count_r;
     active_run_nxt = active_run_r;
 
+    // Count releases from the first one at or after C, so that a lowered ALIGN_DELAY that jumps
+    // past C + 32 still leaves every unit its own processing of frame C before PENDING clears
     if (commit_reached) begin
       active_run_nxt = shadow_r.run;
+      if (reached_r) begin
+        hold_count_nxt = hold_count_r + 1'b1;
+      end
+      reached_nxt = 1'b1;
     end
 
     if (commit_done) begin
@@ -533,7 +544,8 @@ module tct_csr
       pending_nxt = 1'b1;
       refused_nxt = 1'b0;
       commit_frame_nxt = i_rel_next + FRAME_W'(COMMIT_LEAD);
-      done_frame_nxt = i_rel_next + FRAME_W'(COMMIT_LEAD + COMMIT_HOLD);
+      reached_nxt = 1'b0;
+      hold_count_nxt = '0;
     end
   end
 
@@ -607,7 +619,8 @@ module tct_csr
       pending_r <= 1'b0;
       refused_r <= 1'b0;
       commit_frame_r <= '0;
-      done_frame_r <= '0;
+      reached_r <= 1'b0;
+      hold_count_r <= '0;
       mismatch_r <= 1'b0;
       irq_status_r <= '0;
       irq_mask_r <= '0;
@@ -623,7 +636,8 @@ module tct_csr
       pending_r <= pending_nxt;
       refused_r <= refused_nxt;
       commit_frame_r <= commit_frame_nxt;
-      done_frame_r <= done_frame_nxt;
+      reached_r <= reached_nxt;
+      hold_count_r <= hold_count_nxt;
       mismatch_r <= mismatch_nxt;
       irq_status_r <= irq_status_nxt;
       irq_mask_r <= irq_mask_nxt;

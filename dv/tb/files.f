@@ -5,3 +5,4 @@ tct_tb_apb_master.sv
 tct_tb_trigger_sink.sv
 tct_tb_stream_sink.sv
 tb_top.sv
+-F ../formal/sva.f

@@ -1,0 +1,25 @@
+# Unbounded proof by abc pdr, stopped after 600 s.
+# The register block is driven by free legal APB transfers and a timebase model
+# whose release after frame C may skip up to 80 frames, as a lowered
+# ALIGN_DELAY does. The seed finder sees each release one cycle late, as the
+# link receiver delivers it, and its energies are tied to zero.
+
+[options]
+timeout 600
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv --top tct_commit_check
+prep -top tct_commit_check
+
+[files]
+../../../rtl/tct_pkg.sv
+../../../rtl/tct_csr.sv
+../../../rtl/tct_seed_history.sv
+../../../rtl/tct_seed_time.sv
+../../../rtl/tct_seed_window.sv
+../../../rtl/tct_seed.sv
+tct_commit_check.sv

@@ -1,0 +1,89 @@
+// Compaction checks
+
+module tct_compact_sva
+  import tct_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_valid,
+    input logic     [  HALF_XTALS-1:0] i_seed,
+    input logic                        i_mon_clear,
+    input logic                        o_valid,
+    input logic                        o_top,
+    input logic     [MAX_CLUSTERS-1:0] o_cluster_valid,
+    input cluster_t [MAX_CLUSTERS-1:0] o_cluster,
+    input logic                        o_overflow,
+    input logic     [   COUNTER_W-1:0] bottom_count_r,
+    input logic     [   COUNTER_W-1:0] top_count_r
+);
+
+  localparam int STAGES = 4;
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Check that the clusters are the first four seeds, once each and in order
+  function automatic logic first_seeds(input logic [HALF_XTALS-1:0] seeds,
+                                       input logic [MAX_CLUSTERS-1:0] valid,
+                                       input cluster_t [MAX_CLUSTERS-1:0] clusters);
+    int   total;
+    int   position;
+    logic ok;
+    total = $countones(seeds);
+    ok = 1'b1;
+    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+      ok &= valid[slot] == (slot < total);
+      if (valid[slot]) begin
+        position = clusters[slot].col * HALF_ROWS + clusters[slot].row % HALF_ROWS;
+        ok &= seeds[position];
+        ok &= $countones(seeds & ((HALF_XTALS'(1) << position) - HALF_XTALS'(1))) == slot;
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [COUNTER_W-1:0] excess(input logic [HALF_XTALS-1:0] seeds);
+    return ($countones(seeds) > MAX_CLUSTERS) ? COUNTER_W'($countones(seeds) - MAX_CLUSTERS) : '0;
+  endfunction
+
+  // Every seed is emitted once or counted as overflow
+  a_seed_emitted :
+  assert property (i_valid |-> ##STAGES o_valid && first_seeds(
+      $past(i_seed, STAGES), o_cluster_valid, o_cluster
+  ) && o_overflow == ($countones(
+      $past(i_seed, STAGES)
+  ) > MAX_CLUSTERS));
+
+  a_overflow_counted :
+  assert property (i_valid |-> ##STAGES(o_top ? top_count_r == ($past(
+      i_mon_clear
+  ) ? '0 : $past(
+      top_count_r
+  )) + excess(
+      $past(i_seed, STAGES)
+  ) : bottom_count_r == ($past(
+      i_mon_clear
+  ) ? '0 : $past(
+      bottom_count_r
+  )) + excess(
+      $past(i_seed, STAGES)
+  )));
+
+endmodule
+
+bind tct_compact tct_compact_sva u_compact_sva (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_valid        (i_valid),
+    .i_seed         (i_seed),
+    .i_mon_clear    (i_mon_clear),
+    .o_valid        (o_valid),
+    .o_top          (o_top),
+    .o_cluster_valid(o_cluster_valid),
+    .o_cluster      (o_cluster),
+    .o_overflow     (o_overflow),
+    .bottom_count_r (bottom_count_r),
+    .top_count_r    (top_count_r)
+);

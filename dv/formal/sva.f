@@ -1,0 +1,5 @@
+compact/tct_compact_sva.sv
+seed/tct_seed_sva.sv
+trig_out/tct_trig_out_sva.sv
+readout/tct_readout_sva.sv
+commit/tct_commit_sva.sv

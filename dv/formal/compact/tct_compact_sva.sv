@@ -48,12 +48,19 @@ module tct_compact_sva
     return ($countones(seeds) > MAX_CLUSTERS) ? COUNTER_W'($countones(seeds) - MAX_CLUSTERS) : '0;
   endfunction
 
+  // Delay the seed map to the output
+  logic [STAGES-1:0][HALF_XTALS-1:0] seed_delayed;
+
+  always_ff @(posedge i_clk) begin
+    seed_delayed <= {seed_delayed[STAGES-2:0], i_seed};
+  end
+
   // Every seed is emitted once or counted as overflow
   a_seed_emitted :
   assert property (i_valid |-> ##STAGES o_valid && first_seeds(
-      $past(i_seed, STAGES), o_cluster_valid, o_cluster
+      seed_delayed[STAGES-1], o_cluster_valid, o_cluster
   ) && o_overflow == ($countones(
-      $past(i_seed, STAGES)
+      seed_delayed[STAGES-1]
   ) > MAX_CLUSTERS));
 
   a_overflow_counted :
@@ -62,13 +69,13 @@ module tct_compact_sva
   ) ? '0 : $past(
       top_count_r
   )) + excess(
-      $past(i_seed, STAGES)
+      seed_delayed[STAGES-1]
   ) : bottom_count_r == ($past(
       i_mon_clear
   ) ? '0 : $past(
       bottom_count_r
   )) + excess(
-      $past(i_seed, STAGES)
+      seed_delayed[STAGES-1]
   )));
 
 endmodule

@@ -75,6 +75,9 @@ module tct_seed_sva
   assert property (o_valid |-> !crowded(o_seed));
 
   // No seed lies in the space-time window of a seed of an earlier frame
+  // Verilator 5.052 does not take a property local variable across this delay, so the
+  // property runs in the team simulator only
+`ifndef VERILATOR
   property p_apart_in_time;
     logic [HALF_XTALS-1:0] seeds
     ;
@@ -100,6 +103,7 @@ module tct_seed_sva
 
   a_apart_in_time :
   assert property (p_apart_in_time);
+`endif
 
 endmodule
 

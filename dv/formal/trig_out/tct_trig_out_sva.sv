@@ -81,6 +81,9 @@ module tct_trig_out_sva
       : (!i_phase && i_frame == o_trig_frame + FRAME_W'(word_latency))));
 
   // Every released frame has its word
+  // Verilator 5.052 does not take a property local variable across this delay, so the
+  // property runs in the team simulator only
+`ifndef VERILATOR
   property p_word_leaves;
     frame_t frame;
     (i_rel_valid,
@@ -90,6 +93,7 @@ module tct_trig_out_sva
 
   a_word_leaves :
   assert property (p_word_leaves);
+`endif
 
 endmodule
 

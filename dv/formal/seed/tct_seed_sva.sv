@@ -75,8 +75,8 @@ module tct_seed_sva
   assert property (o_valid |-> !crowded(o_seed));
 
   // No seed lies in the space-time window of a seed of an earlier frame
-  // Verilator 5.052 does not take a property local variable across this delay, so the
-  // property runs in the team simulator only
+  // Keep this property to the team simulator, because the open-source simulator of this
+  // flow takes no property local variable across this delay
 `ifndef VERILATOR
   property p_apart_in_time;
     logic [HALF_XTALS-1:0] seeds

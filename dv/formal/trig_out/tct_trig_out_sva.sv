@@ -81,8 +81,8 @@ module tct_trig_out_sva
       : (!i_phase && i_frame == o_trig_frame + FRAME_W'(word_latency))));
 
   // Every released frame has its word
-  // Verilator 5.052 does not take a property local variable across this delay, so the
-  // property runs in the team simulator only
+  // Keep this property to the team simulator, because the open-source simulator of this
+  // flow takes no property local variable across this delay
 `ifndef VERILATOR
   property p_word_leaves;
     frame_t frame;

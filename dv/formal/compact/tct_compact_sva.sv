@@ -55,28 +55,32 @@ module tct_compact_sva
     seed_delayed <= {seed_delayed[STAGES-2:0], i_seed};
   end
 
+  // Evaluate the expected outcome beside the properties
+  logic                 first_ok;
+  logic                 overflow_now;
+  logic [COUNTER_W-1:0] excess_now;
+  logic                 mon_clear_q;
+  logic [COUNTER_W-1:0] top_count_q;
+  logic [COUNTER_W-1:0] bottom_count_q;
+
+  assign first_ok = first_seeds(seed_delayed[STAGES-1], o_cluster_valid, o_cluster);
+  assign overflow_now = $countones(seed_delayed[STAGES-1]) > MAX_CLUSTERS;
+  assign excess_now = excess(seed_delayed[STAGES-1]);
+
+  always_ff @(posedge i_clk) begin
+    mon_clear_q    <= i_mon_clear;
+    top_count_q    <= top_count_r;
+    bottom_count_q <= bottom_count_r;
+  end
+
   // Every seed is emitted once or counted as overflow
   a_seed_emitted :
-  assert property (i_valid |-> ##STAGES o_valid && first_seeds(
-      seed_delayed[STAGES-1], o_cluster_valid, o_cluster
-  ) && o_overflow == ($countones(
-      seed_delayed[STAGES-1]
-  ) > MAX_CLUSTERS));
+  assert property (i_valid |-> ##STAGES o_valid && first_ok && o_overflow == overflow_now);
 
   a_overflow_counted :
-  assert property (i_valid |-> ##STAGES(o_top ? top_count_r == ($past(
-      i_mon_clear
-  ) ? '0 : $past(
-      top_count_r
-  )) + excess(
-      seed_delayed[STAGES-1]
-  ) : bottom_count_r == ($past(
-      i_mon_clear
-  ) ? '0 : $past(
-      bottom_count_r
-  )) + excess(
-      seed_delayed[STAGES-1]
-  )));
+  assert property (i_valid |-> ##STAGES (o_top
+      ? top_count_r == (mon_clear_q ? '0 : top_count_q) + excess_now
+      : bottom_count_r == (mon_clear_q ? '0 : bottom_count_q) + excess_now));
 
 endmodule
 

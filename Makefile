@@ -38,6 +38,9 @@ TEST_NAMES := $(notdir $(TESTS))
 test_dir = dv/$(filter %/$(1),$(TESTS))
 test_top = $(basename $(notdir $(wildcard $(call test_dir,$(1))/tb_*.sv)))
 
+# Coverage reads the test list above
+include dv/coverage/coverage.mk
+
 .PHONY: all lint lint-regs test test-model elab model mutants format format-check check-tools clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TEST_NAMES))
 .PHONY: $(addprefix model-,$(notdir $(basename $(MODELS))))

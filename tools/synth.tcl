@@ -38,6 +38,10 @@ proc read_file_list {path} {
           lappend defines $name
         }
       }
+    } elseif {[regexp {^-F\s+(\S+)$} $line -> nested]} {
+      lassign [read_file_list [file join $base $nested]] nested_files nested_defines
+      lappend files {*}$nested_files
+      lappend defines {*}$nested_defines
     } elseif {[regexp {^[-+]} $line]} {
       error "synth: $path: line not understood: $line"
     } else {

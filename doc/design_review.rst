@@ -112,7 +112,7 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - ``test-top-full_load_latency_max``
    * - 13
      - Records are read from the link buffer in order and only for frames in the
-       staging window. With the 12-frame window of the plan, two consecutive
+       staging window. With a 12-frame window, two consecutive
        frames of 16 hits on one link leave the second frame's last ten hits late,
        so the buffer absorbs only about 20 records of backlog.
      - Medium

@@ -82,6 +82,9 @@ module tb_tct_link_rx;
   logic      [            31:0]            table_read_expected;
   int                                      table_read_entry;
   int                                      frames_checked = 0;
+  bit                                      release_flag                   [longint];
+  bit                                      release_alarm                  [longint];
+  int                                      watch_energy                   [longint];
 
   // Scenario timing
   longint                                  scenario_start;
@@ -181,6 +184,10 @@ module tb_tct_link_rx;
     return value;
   endfunction
 
+  function automatic longint link_key(input longint frame, input int link);
+    return frame * 64 + link;
+  endfunction
+
   // Released frame against the reference
   function automatic void check_release_output();
     frame_result expected;
@@ -269,6 +276,16 @@ module tb_tct_link_rx;
     end
     check(wrong == 0, $sformatf(
           "frame %0d error flags differ (seen/expected):%s", expected.frame, detail));
+    release_alarm[expected.frame] = 1'b0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      release_flag[link_key(expected.frame, l)] = link_err[l];
+      if (link_err[l]) release_alarm[expected.frame] = 1'b1;
+    end
+    for (int i = 0; i < NUM_XTALS; i++) begin
+      if (watch_energy.exists(expected.frame * NUM_XTALS + i)) begin
+        watch_energy[expected.frame*NUM_XTALS+i] = int'(rel_energy[i]);
+      end
+    end
     check(rel_err == (rel_link_err != '0), $sformatf(
           "frame %0d alignment error %0d with link flags %h", expected.frame, rel_err, rel_link_err
           ));
@@ -642,6 +659,9 @@ module tb_tct_link_rx;
       credit[l] = 4;
     end
     model.relaxed.delete();
+    release_flag.delete();
+    release_alarm.delete();
+    watch_energy.delete();
     reset_at[base] = 4;
     plan_setup(base + 4, frame, nsamples, special_table);
     run_until(base);
@@ -822,7 +842,7 @@ module tb_tct_link_rx;
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
     check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 6, $sformatf(
-          "reference counts %0d overflows, the plan is six",
+          "reference counts %0d overflows, the scenario drops six",
           snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
           ));
   endtask
@@ -863,7 +883,7 @@ module tb_tct_link_rx;
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
     check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 4, $sformatf(
-          "reference counts %0d overflows, the plan is four",
+          "reference counts %0d overflows, the scenario drops four",
           snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
           ));
   endtask
@@ -1139,6 +1159,360 @@ module tb_tct_link_rx;
     finish_scenario(rel_cycle(last + 16));
   endtask
 
+  // Send empty frames on one link, each a fixed number of cycles before its release
+  function automatic void send_empties(input int link, input longint from, input longint upto,
+                                       input int lead_cycles);
+    for (longint f = from; f <= upto; f++) send_empty(link, f, rel_cycle(f) - lead_cycles);
+  endfunction
+
+  function automatic void send_hit(input int link, input longint frame, input longint at,
+                                   input int channel, input int raw);
+    emit(link, at, make_record(frame, KIND_HIT, 1'b1, channel, raw));
+  endfunction
+
+  // Send random traffic on every link not named
+  function automatic void plan_others(input int named[$], input longint from, input longint upto);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (l inside {named}) continue;
+      for (longint f = from; f <= upto; f++) begin
+        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
+      end
+    end
+  endfunction
+
+  function automatic void watch(input longint frame, input int crystal);
+    watch_energy[frame*NUM_XTALS+crystal] = -1;
+  endfunction
+
+  // Compare the planned outcome once the counters are read back
+  function automatic void expect_counts(input int link, input longint values[NUM_LINK_COUNTERS]);
+    for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
+      longint value;
+      link_counter_e counter;
+      counter = link_counter_e'(k);
+      value   = snapshot_value(MON_LINK_BASE + APB_ADDR_W'(link * MON_LINK_STRIDE + 4 * k));
+      check(value == values[k], $sformatf(
+            "link %0d counter %s is %0d, expected %0d", link, counter.name(), value, values[k]));
+    end
+  endfunction
+
+  function automatic void expect_flag(input longint frame, input int link, input bit value);
+    if (!release_flag.exists(link_key(frame, link))) begin
+      check(1'b0, $sformatf("frame %0d was never released", frame));
+      return;
+    end
+    check(release_flag[link_key(frame, link)] == value, $sformatf(
+          "frame %0d link %0d mark %0d, expected %0d",
+          frame,
+          link,
+          release_flag[link_key(
+              frame, link
+          )],
+          value
+          ));
+  endfunction
+
+  function automatic void expect_alarm(input longint frame, input bit value);
+    check(release_alarm.exists(frame) && release_alarm[frame] == value, $sformatf(
+          "frame %0d alignment error, expected %0d", frame, value));
+  endfunction
+
+  function automatic void expect_energy(input longint frame, input int crystal, input int value);
+    int seen;
+    seen = watch_energy.exists(frame * NUM_XTALS + crystal) ?
+        watch_energy[frame*NUM_XTALS+crystal] : -1;
+    check(seen == value, $sformatf(
+          "frame %0d crystal %0d released %0d MeV, expected %0d", frame, crystal, seen, value));
+  endfunction
+
+  function automatic int calibrate_entry(input int raw, input logic [31:0] entry,
+                                         input int nsamples);
+    if (!entry[31]) return 0;
+    return calibrate(raw, entry[15:0], entry[30:16], nsamples);
+  endfunction
+
+  // Hit repeated after the release of its frame, with step zero and with a negative step
+  task automatic scenario_repeat();
+    longint frame_f;
+    longint last;
+    begin_scenario("hit repeated after the release of its frame", 11000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 20;
+    last = frame_f + 60;
+    plan_others('{0, 1}, first_frame, last);
+
+    // Link 0 repeats the hit at once, then skips the frames it can no longer send in time
+    send_empties(0, first_frame, frame_f - 1, 60);
+    send_hit(0, frame_f, rel_cycle(frame_f) - 60, 5, 3000);
+    send_hit(0, frame_f, rel_cycle(frame_f) + 3, 5, 4000);
+    send_empties(0, frame_f + 9, last, 16);
+
+    // Link 1 repeats it after 31 later frames
+    send_empties(1, first_frame, frame_f - 1, 60);
+    send_hit(1, frame_f, rel_cycle(frame_f) - 60, 3, 5000);
+    send_empties(1, frame_f + 1, frame_f + 31, 60);
+    send_hit(1, frame_f, rel_cycle(frame_f) + 3, 3, 6000);
+    send_empties(1, frame_f + 32, last, 60);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(0, '{0, 8, 1, 0, 0, 0, 0});
+    expect_counts(1, '{0, 0, 1, 0, 0, 0, 0});
+    expect_flag(frame_f, 0, 1'b0);
+    expect_flag(frame_f, 1, 1'b0);
+    expect_alarm(frame_f, 1'b0);
+  endtask
+
+  // Sync record one frame back, with the frame resent before and after its release
+  task automatic scenario_restart();
+    longint frame_f;
+    longint last;
+    logic [31:0] entry;
+    begin_scenario("restart one frame back", 12000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 20;
+    last = frame_f + 60;
+    plan_others('{2, 3, 4, 5}, first_frame, last);
+    watch(frame_f, 2 * CH_PER_LINK + 4);
+    watch(frame_f, 3 * CH_PER_LINK + 6);
+
+    // Link 2 resends while the first hit waits for the release
+    send_empties(2, first_frame, frame_f - 1, 60);
+    send_hit(2, frame_f, rel_cycle(frame_f) - 60, 4, 3000);
+    send_sync(2, frame_f, rel_cycle(frame_f) - 60);
+    send_hit(2, frame_f, rel_cycle(frame_f) - 60, 4, 9000);
+    send_empties(2, frame_f + 1, last, 60);
+
+    // Link 3 restarts after the release
+    send_empties(3, first_frame, frame_f - 1, 60);
+    send_hit(3, frame_f, rel_cycle(frame_f) - 60, 6, 3000);
+    send_sync(3, frame_f, rel_cycle(frame_f) + 2);
+    send_hit(3, frame_f, rel_cycle(frame_f) + 3, 6, 9000);
+    send_empties(3, frame_f + 9, last, 16);
+
+    // Links 4 and 5 send a sync record in the middle of a frame, for the next frame and for itself
+    for (int l = 4; l <= 5; l++) begin
+      send_empties(l, first_frame, frame_f - 1, 60);
+      emit(l, rel_cycle(frame_f) - 60, make_record(frame_f, KIND_HIT, 1'b0, 1, 3000));
+      send_sync(l, l == 4 ? frame_f + 1 : frame_f, rel_cycle(frame_f) - 60);
+    end
+    send_hit(5, frame_f, rel_cycle(frame_f) - 60, 1, 9000);
+    send_empties(4, frame_f + 1, last, 60);
+    send_empties(5, frame_f + 1, last, 60);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(2, '{0, 0, 1, 0, 1, 0, 0});
+    expect_counts(3, '{1, 8, 0, 0, 1, 0, 0});
+    expect_counts(4, '{0, 0, 0, 1, 0, 0, 0});
+    expect_counts(5, '{0, 0, 1, 0, 1, 0, 0});
+    expect_flag(frame_f, 2, 1'b0);
+    expect_flag(frame_f, 3, 1'b0);
+    expect_flag(frame_f, 4, 1'b1);
+    expect_flag(frame_f, 5, 1'b0);
+    expect_alarm(frame_f, 1'b1);
+    entry = model.active[2*CH_PER_LINK+4];
+    expect_energy(frame_f, 2 * CH_PER_LINK + 4, calibrate_entry(3000, entry, model.nsamples));
+    entry = model.active[3*CH_PER_LINK+6];
+    expect_energy(frame_f, 3 * CH_PER_LINK + 6, calibrate_entry(3000, entry, model.nsamples));
+  endtask
+
+  // Links locked one frame before the first released frame
+  task automatic scenario_before_first();
+    longint last;
+    begin_scenario("records for the frame before the first release", 13000, $urandom_range(127, 1));
+    plan_start(30);
+    last = table_frame + 20;
+    plan_others('{4, 5}, first_frame, last);
+    for (int l = 4; l <= 5; l++) begin
+      link_cycle[l].delete();
+      link_word[l].delete();
+      link_free[l] = sync_cycle + SYNC_SETTLE;
+      send_sync(l, first_frame - 1, sync_cycle + SYNC_SETTLE);
+    end
+    send_hit(4, first_frame - 1, sync_cycle + SYNC_SETTLE, 2, 5000);
+    send_empty(5, first_frame - 1, sync_cycle + SYNC_SETTLE);
+    send_empties(4, first_frame, last, 60);
+    send_empties(5, first_frame, last, 60);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(4, '{1, 0, 0, 0, 0, 0, 0});
+    expect_counts(5, '{1, 0, 0, 0, 0, 0, 0});
+    check(!release_alarm.exists(first_frame - 1), $sformatf(
+          "frame %0d before the first release was released", first_frame - 1));
+    expect_flag(first_frame, 4, 1'b0);
+    expect_flag(first_frame, 5, 1'b0);
+    expect_alarm(first_frame, 1'b0);
+  endtask
+
+  // A frame whose only record is still in the buffer when the frame is released
+  task automatic scenario_waiting();
+    longint frame_f;
+    longint last;
+    longint window;
+    int stored;
+    begin_scenario("records waiting in the buffer at their release", 14000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 30;
+    last = frame_f + 60;
+    window = window_cycle(frame_f - 2);
+    plan_others('{5, 6}, first_frame, last);
+
+    // Link 5 queues two full frames ahead of the hit, so the reader reaches it at its release
+    model.relaxed[link_key(frame_f-1, 5)] = 1'b1;
+    for (int c = 0; c < CH_PER_LINK; c++) watch(frame_f - 1, 5 * CH_PER_LINK + c);
+    send_empties(5, first_frame, frame_f - 3, 80);
+    send_burst(5, frame_f - 2, window - 60, CH_PER_LINK, 0);
+    send_burst(5, frame_f - 1, window - 60, CH_PER_LINK, 0);
+    send_hit(5, frame_f, window - 60, 9, 2500);
+    send_empties(5, frame_f + 9, last, 16);
+
+    // Link 6 sends the hit in the cycle before the release
+    send_empties(6, first_frame, frame_f - 1, 60);
+    send_hit(6, frame_f, rel_cycle(frame_f) - 1, 9, 2500);
+    send_empties(6, frame_f + 9, last, 16);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    // Count the hits of frame F-1 that made its release, the last two are read after it
+    stored = 0;
+    for (int c = 0; c < CH_PER_LINK; c++) begin
+      if (watch_energy[(frame_f-1)*NUM_XTALS+5*CH_PER_LINK+c] > 0) stored++;
+    end
+    $display("link rx: frame %0d link 5 stored %0d of %0d hits", frame_f - 1, stored, CH_PER_LINK);
+    check(stored <= CH_PER_LINK - 2, $sformatf(
+          "%0d hits of frame %0d stored, two are read after its release", stored, frame_f - 1));
+    expect_counts(5, '{1 + CH_PER_LINK - stored, 9, 0, 1, 0, 0, 0});
+    expect_counts(6, '{1, 9, 0, 0, 0, 0, 0});
+    expect_flag(frame_f - 2, 5, 1'b0);
+    expect_flag(frame_f - 1, 5, 1'b1);
+    expect_flag(frame_f, 5, 1'b1);
+    expect_flag(frame_f, 6, 1'b1);
+    expect_alarm(frame_f, 1'b1);
+  endtask
+
+  // Commits that switch channels off, recalibrate them and switch them on between two hits
+  task automatic scenario_table_switch();
+    int nsamples[3];
+    logic [31:0] entry_a[3];
+    logic [31:0] entry_b[2];
+    longint frame_c[3];
+    longint request;
+    longint last;
+    int crystal_a;
+    int crystal_b;
+    nsamples = '{$urandom_range(127, 1), $urandom_range(127, 1), $urandom_range(127, 1)};
+    begin_scenario("calibration table switch between back-to-back hits", 15000, nsamples[0]);
+    plan_start(30);
+    crystal_a = 7 * CH_PER_LINK + 5;
+    crystal_b = 8 * CH_PER_LINK + 9;
+
+    // Write known entries for link 7 channel 5 and link 8 channel 9 in each table
+    entry_a = '{{1'b1, 15'd2048, 16'd0}, {1'b0, 15'd4096, 16'd160}, {1'b1, 15'd6000, 16'd80}};
+    entry_b = '{{1'b1, 15'd1024, 16'd48}, {1'b1, 15'd3000, 16'd400}};
+    write_at[scenario_start+230] = {32'(crystal_a), entry_a[0]};
+    write_at[scenario_start+231] = {32'(crystal_b), entry_b[0]};
+    frame_c[0] = table_frame;
+    request = rel_cycle(table_frame + COMMIT_HOLD) + 30;
+    write_at[request-10] = {32'(crystal_a), entry_a[1]};
+    write_at[request-9] = {32'(crystal_b), entry_b[1]};
+    frame_c[1] = plan_commit(request, DEFAULT_ALIGN, nsamples[1]);
+    request = rel_cycle(frame_c[1] + COMMIT_HOLD) + 30;
+    write_at[request-10] = {32'(crystal_a), entry_a[2]};
+    frame_c[2] = plan_commit(request, DEFAULT_ALIGN, nsamples[2]);
+    last = frame_c[2] + 40;
+    plan_others('{7, 8}, first_frame, last);
+
+    // Send hits on both frames around each commit, to wait together in the buffer
+    for (int l = 7; l <= 8; l++) begin
+      longint from;
+      from = first_frame;
+      for (int i = 1; i <= 2; i++) begin
+        if (l == 8 && i == 2) continue;
+        send_empties(l, from, frame_c[i] - 2, 60);
+        send_hit(l, frame_c[i] - 1, window_cycle(frame_c[i] - 1) - 40, l == 7 ? 5 : 9, 3000);
+        send_hit(l, frame_c[i], window_cycle(frame_c[i] - 1) - 40, l == 7 ? 5 : 9, 3000);
+        watch(frame_c[i] - 1, l == 7 ? crystal_a : crystal_b);
+        watch(frame_c[i], l == 7 ? crystal_a : crystal_b);
+        from = frame_c[i] + 1;
+      end
+      send_empties(l, from, last, 60);
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    check(calibrate_entry(3000, entry_b[0], nsamples[0]) != calibrate_entry(
+          3000, entry_b[1], nsamples[1]), "the recalibration does not change the energy");
+    expect_energy(frame_c[1] - 1, crystal_a, calibrate_entry(3000, entry_a[0], nsamples[0]));
+    expect_energy(frame_c[1], crystal_a, 0);
+    expect_energy(frame_c[2] - 1, crystal_a, 0);
+    expect_energy(frame_c[2], crystal_a, calibrate_entry(3000, entry_a[2], nsamples[2]));
+    expect_energy(frame_c[1] - 1, crystal_b, calibrate_entry(3000, entry_b[0], nsamples[0]));
+    expect_energy(frame_c[1], crystal_b, calibrate_entry(3000, entry_b[1], nsamples[1]));
+    expect_counts(7, '{0, 0, 0, 0, 2, 0, 0});
+    expect_counts(8, '{0, 0, 0, 0, 0, 0, 0});
+    for (int i = 1; i <= 2; i++) begin
+      expect_flag(frame_c[i] - 1, 7, 1'b0);
+      expect_flag(frame_c[i], 7, 1'b0);
+    end
+    expect_flag(frame_c[1] - 1, 8, 1'b0);
+    expect_flag(frame_c[1], 8, 1'b0);
+  endtask
+
+  // Hits sent 1 to 14 cycles before their release, one offset per link, with the same channel
+  // busy again 14 frames later
+  task automatic scenario_late_write();
+    longint frame_r;
+    longint last;
+    int channel;
+    int crystal;
+    bit stored;
+    string outcome;
+    begin_scenario("hits that reach the staging write around their release", 16000, $urandom_range(
+                   127, 1));
+    plan_start(30);
+    frame_r = table_frame + 30;
+    last = frame_r + 60;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      channel = (l < NUM_XLINKS || channel_on(l, 7)) ? 7 : 2;
+      model.relaxed[link_key(frame_r, l)] = 1'b1;
+      send_empties(l, first_frame, frame_r - 1, 60);
+      send_hit(l, frame_r, rel_cycle(frame_r) - (l + 1), channel, 3000);
+      send_empties(l, frame_r + 7, frame_r + 13, 16);
+      send_hit(l, frame_r + 14, rel_cycle(frame_r + 14) - 16, channel, 7000);
+      send_empties(l, frame_r + 15, last, 16);
+      if (l < NUM_XLINKS) begin
+        watch(frame_r, l * CH_PER_LINK + channel);
+        watch(frame_r + 14, l * CH_PER_LINK + channel);
+      end
+    end
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (!release_flag.exists(link_key(frame_r, l))) begin
+        check(1'b0, $sformatf("frame %0d was never released", frame_r));
+        continue;
+      end
+      stored = !release_flag[link_key(frame_r, l)];
+      if (stored) outcome = "stored";
+      else outcome = "late";
+      $display("link rx: link %0d, hit at release minus %0d: %s", l, l + 1, outcome);
+      if (l == 0) check(!stored, "hit sent one cycle before its release was stored");
+      if (l + 1 > PORT_TO_STORE) check(stored, "hit sent in time was not stored");
+      expect_counts(l, '{!stored, 6 + !stored, 0, 0, 0, 0, 0});
+      expect_flag(frame_r + 14, l, 1'b0);
+      if (l < NUM_XLINKS) begin
+        crystal = l * CH_PER_LINK + 7;
+        expect_energy(frame_r, crystal, stored ? calibrate_entry(
+                      3000, model.active[crystal], model.nsamples) : 0);
+        expect_energy(frame_r + 14, crystal, calibrate_entry(
+                      7000, model.active[crystal], model.nsamples));
+      end
+    end
+  endtask
+
   // Run every scenario, or the one named by +scenario=N
   task automatic run_scenarios();
     int only;
@@ -1152,6 +1526,12 @@ module tb_tct_link_rx;
     if (only == 0 || only == 7) scenario_align_delay();
     if (only == 0 || only == 8) scenario_reset();
     if (only == 0 || only == 9) scenario_overflow_span();
+    if (only == 0 || only == 10) scenario_repeat();
+    if (only == 0 || only == 11) scenario_restart();
+    if (only == 0 || only == 12) scenario_before_first();
+    if (only == 0 || only == 13) scenario_waiting();
+    if (only == 0 || only == 14) scenario_table_switch();
+    if (only == 0 || only == 15) scenario_late_write();
   endtask
 
   initial begin

@@ -81,7 +81,6 @@ package tct_link_model_pkg;
     longint frame;
     logic [31:0] word;
     longint arrival;
-    bit protocol;
   endclass
 
   class link_model;
@@ -315,14 +314,16 @@ package tct_link_model_pkg;
       int kind;
       int channel;
       bit last;
+      bit protocol;
       kind = head.word[23:21];
       channel = head.word[19:16];
       last = head.word[20];
 
       if (head.frame < rel_next) begin
-        if (!head.protocol) bump(link, LCNT_LATE, cycle);
+        bump(link, LCNT_LATE, cycle);
         return;
       end
+      protocol = content_error(link, head.word);
 
       // Decide whether the record is stored before its release for certain
       bound = head.arrival + PORT_TO_STORE;
@@ -331,7 +332,7 @@ package tct_link_model_pkg;
       if (bound >= release_cycle(head.frame)) begin
         if (relaxed.exists(
                 head.frame * 64 + link
-            ) && !head.protocol && kind == KIND_HIT && entry_of(
+            ) && !protocol && kind == KIND_HIT && entry_of(
                 link, channel, head.frame
             ) [31] && !result.hit_seen[link][channel]) begin
           maybe_hit hit;
@@ -358,9 +359,13 @@ package tct_link_model_pkg;
         return;
       end
 
+      // Mark the frame, also for records dropped here, since they still reach the staging write
       result.seen[link] = 1'b1;
       if (last) result.closed[link] = 1'b1;
-      if (head.protocol) return;
+      if (protocol) begin
+        bump(link, LCNT_PROTOCOL, cycle);
+        return;
+      end
 
       case (kind)
         KIND_HIT: begin
@@ -389,6 +394,15 @@ package tct_link_model_pkg;
       endcase
     endfunction
 
+    // Flag record contents that the reader refuses
+    function bit content_error(input int link, input logic [31:0] word);
+      int kind;
+      kind = word[23:21];
+      if (kind > KIND_SYNC) return 1'b1;
+      if (kind == KIND_AUX && (link < NUM_XLINKS || word[19:16] >= NUM_AUX)) return 1'b1;
+      return kind == KIND_EMPTY && !word[20];
+    endfunction
+
     // Table and sample count that apply to a frame
     function logic [31:0] entry_of(input int link, input int channel, input longint frame);
       if (switch_pending && frame >= commit_frame) return next_table[link*CH_PER_LINK+channel];
@@ -406,15 +420,12 @@ package tct_link_model_pkg;
     // Classification of a record at the link port
     function void arrive(input int link, input logic [31:0] word, input longint cycle);
       int kind;
-      int channel;
       bit last;
       logic [7:0] step8;
       longint step;
       longint frame;
-      bit protocol;
       buffered entry;
       kind = word[23:21];
-      channel = word[19:16];
       last = word[20];
 
       if (synced && cycle >= sync_cycle && cycle < sync_cycle + SYNC_SETTLE) begin
@@ -432,7 +443,7 @@ package tct_link_model_pkg;
         frame = extend(word[15:0]);
         if (!locked[link]) begin
           locked[link] = 1'b1;
-        end else if (frame != (cur_closed[link] ? cur[link] + 1 : cur[link])) begin
+        end else if (frame != cur[link] + 1) begin
           bump(link, LCNT_PROTOCOL, cycle);
         end
         cur[link] = frame - 1;
@@ -448,6 +459,8 @@ package tct_link_model_pkg;
       step8 = word[31:24] - cur[link][7:0];
       step  = longint'($signed(step8));
       frame = cur[link] + step;
+
+      // Check arrival in order, the first check that applies decides
       if (rel_next - frame > LINK_LOST_LIMIT) begin
         locked[link] = 1'b0;
         bump(link, LCNT_LATE, cycle);
@@ -455,6 +468,10 @@ package tct_link_model_pkg;
       end
       if (step < 0 || (step == 0 && cur_closed[link])) begin
         bump(link, LCNT_DUPLICATE, cycle);
+        return;
+      end
+      if (frame - rel_next >= LINK_EARLY_LIMIT) begin
+        bump(link, LCNT_PROTOCOL, cycle);
         return;
       end
       if (step > 0) begin
@@ -467,13 +484,7 @@ package tct_link_model_pkg;
         return;
       end
 
-      protocol = kind > KIND_SYNC || (kind == KIND_AUX && link < NUM_XLINKS) ||
-          (kind == KIND_AUX && channel >= NUM_AUX) || (kind == KIND_EMPTY && !last) ||
-          frame - rel_next >= LINK_EARLY_LIMIT;
-      if (protocol) bump(link, LCNT_PROTOCOL, cycle);
-
       if (queue[link].size() >= LINK_BUF_DEPTH) begin
-        if (protocol) stimulus_error("protocol record at a full buffer");
         bump(link, LCNT_OVERFLOW, cycle);
         if (!overflow_open[link]) begin
           overflow_open[link] = 1'b1;
@@ -488,7 +499,6 @@ package tct_link_model_pkg;
       entry.frame = frame;
       entry.word = word;
       entry.arrival = cycle;
-      entry.protocol = protocol;
       queue[link].push_back(entry);
     endfunction
   endclass

@@ -28,6 +28,7 @@ TESTS += unit/trig_out
 TESTS += unit/readout
 TESTS += unit/link_rx
 TESTS += unit/seed
+TESTS += unit/commit_drop
 
 # Modules that start a test from a random state
 RANDOM_START.fifo := tct_fifo

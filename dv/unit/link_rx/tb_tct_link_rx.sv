@@ -810,12 +810,14 @@ module tb_tct_link_rx;
     finish_scenario(rel_cycle(last + 16));
   endtask
 
-  // A link beyond the early bound overflows its buffer by exactly six records
-  task automatic scenario_overflow();
+  // A link beyond the early bound fills its buffer, then sends records that find it full.
+  // With spread set, the drops reach into a frame whose last record is stored later.
+  task automatic run_overflow(input string name, input longint sync_frame, input bit spread,
+                              input int drops);
     longint last;
     longint start;
     int channels[$];
-    begin_scenario("buffer overflow beyond the early bound", 7000, $urandom_range(127, 1));
+    begin_scenario(name, sync_frame, $urandom_range(127, 1));
     plan_start(30);
     start = table_frame + 10;
     last  = start + 100;
@@ -826,10 +828,18 @@ module tb_tct_link_rx;
           else if (f >= start && f < start + 64) begin
             channels = {$urandom_range(7), 8 + $urandom_range(7)};
             send_hits(0, f, rel_cycle(f) - 168, channels);
-          end else if (f == start + 64) begin
+          end else if (f == start + 64 && !spread) begin
             channels = {0, 1, 2, 3, 4, 5};
             send_hits(0, f, rel_cycle(start) - 40, channels, 1'b0);
             channels = {6};
+            send_hits(0, f, rel_cycle(start) - 10, channels);
+          end else if (f == start + 64) begin
+            channels = {0, 1};
+            send_hits(0, f, rel_cycle(start) - 40, channels);
+          end else if (f == start + 65 && spread) begin
+            channels = {2, 3};
+            send_hits(0, f, rel_cycle(start) - 37, channels, 1'b0);
+            channels = {4};
             send_hits(0, f, rel_cycle(start) - 10, channels);
           end else if (f > start + 64) begin
             send_random(0, f, rel_cycle(f) - 60, 1'b1);
@@ -841,51 +851,20 @@ module tb_tct_link_rx;
     end
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
-    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 6, $sformatf(
-          "reference counts %0d overflows, the scenario drops six",
-          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
+    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == drops, $sformatf(
+          "reference counts %0d overflows, the scenario drops %0d",
+          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW],
+          drops
           ));
+  endtask
+
+  task automatic scenario_overflow();
+    run_overflow("buffer overflow beyond the early bound", 7000, 1'b0, 6);
   endtask
 
   // The overflow mark range grows to a frame whose last record is stored, at high frame numbers
   task automatic scenario_overflow_span();
-    longint last;
-    longint start;
-    int channels[$];
-    begin_scenario("buffer overflow into a complete frame at high frame numbers", 30000,
-                   $urandom_range(127, 1));
-    plan_start(30);
-    start = table_frame + 10;
-    last  = start + 100;
-    for (longint f = first_frame; f <= last; f++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        if (l == 0) begin
-          if (f <= start - 81) send_empty(0, f, rel_cycle(f) - 40);
-          else if (f >= start && f < start + 64) begin
-            channels = {$urandom_range(7), 8 + $urandom_range(7)};
-            send_hits(0, f, rel_cycle(f) - 168, channels);
-          end else if (f == start + 64) begin
-            channels = {0, 1};
-            send_hits(0, f, rel_cycle(start) - 40, channels);
-          end else if (f == start + 65) begin
-            channels = {2, 3};
-            send_hits(0, f, rel_cycle(start) - 37, channels, 1'b0);
-            channels = {4};
-            send_hits(0, f, rel_cycle(start) - 10, channels);
-          end else if (f > start + 65) begin
-            send_random(0, f, rel_cycle(f) - 60, 1'b1);
-          end
-          continue;
-        end
-        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
-      end
-    end
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == 4, $sformatf(
-          "reference counts %0d overflows, the scenario drops four",
-          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW]
-          ));
+    run_overflow("buffer overflow into a complete frame at high frame numbers", 30000, 1'b1, 4);
   endtask
 
   // Bursts at the latest arrival, two full frames in a row, and late arrivals

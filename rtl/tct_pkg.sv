@@ -13,6 +13,7 @@ package tct_pkg;
   localparam int INDEX_FRAMES = 8;
   localparam int RING_WORDS = 64;
   localparam int L1A_DEPTH = 2;
+  localparam int HIST_BINS = 16;
   localparam int LATENCY_MIN = 4;
   localparam int LATENCY_MAX = 8;
 `elsif TCT_BUILD_SMALL
@@ -26,6 +27,7 @@ package tct_pkg;
   localparam int INDEX_FRAMES = 2048;
   localparam int RING_WORDS = 32768;
   localparam int L1A_DEPTH = 16;
+  localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
 `else
@@ -39,6 +41,7 @@ package tct_pkg;
   localparam int INDEX_FRAMES = 2048;
   localparam int RING_WORDS = 65536;
   localparam int L1A_DEPTH = 16;
+  localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
 `endif
@@ -105,6 +108,32 @@ package tct_pkg;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
   localparam int COUNTER_W = 32;
+  localparam int TBL_INDEX_W = 12;
+
+  // Position widths and scales
+  localparam int GEO_W = 16;
+  localparam int GEO_FRAC = 4;
+  localparam int SXY_W = 34;
+  localparam int XY_W = 18;
+  localparam int XY_FRAC = 6;
+  localparam int RADIUS_W = 18;
+  localparam int ANGLE_W = 16;
+  localparam int ANGLE_FRAC = 8;
+
+  // Pair, hodoscope, multiplicity, calibration and histogram widths
+  localparam int PAIR_SUM_W = SUM_W + 1;
+  localparam int EDIST_F_W = 16;
+  localparam int EDIST_F_FRAC = 8;
+  localparam int TILE_SUM_W = E_W + 1;
+  localparam int PERSIST_W = 3;
+  localparam int MULT_WINDOW_W = 5;
+  localparam int MULT_HALF_W = 7;
+  localparam int MULT_TOTAL_W = 8;
+  localparam int COSMIC_WINDOW_W = 9;
+  localparam int PULSER_W = 32;
+  localparam int HIST_SHIFT_W = 4;
+  localparam int HIST_BIN_W = (HIST_BINS > 1) ? $clog2(HIST_BINS) : 1;
+  localparam int ROW_WORDS = 32;
 
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [E_W-1:0] energy_t;
@@ -173,6 +202,16 @@ package tct_pkg;
     logic l1;
   } hodo_flags_t;
 
+  // Position of one cluster: exact weighted sums, centroid, radius and angle
+  typedef struct packed {
+    logic signed [SXY_W-1:0]    sx;
+    logic signed [SXY_W-1:0]    sy;
+    logic signed [XY_W-1:0]    x;
+    logic signed [XY_W-1:0]    y;
+    logic        [RADIUS_W-1:0] radius;
+    logic signed [ANGLE_W-1:0]  angle;
+  } position_t;
+
   // Record and event word types
   localparam logic [TYPE_W-1:0] TYPE_HEADER = 9'h0D0;
   localparam logic [TYPE_W-1:0] TYPE_TRAILER = 9'h0D1;
@@ -182,6 +221,7 @@ package tct_pkg;
   localparam logic [TYPE_W-1:0] TYPE_CALIB = 9'h0D5;
   localparam logic [TYPE_W-1:0] TYPE_MULT = 9'h0D6;
   localparam logic [TYPE_W-1:0] TYPE_MASK = 9'h0D7;
+  localparam logic [TYPE_W-1:0] TYPE_POSITION = 9'h0D8;
 
   // Single decision bits
   typedef struct packed {
@@ -244,6 +284,109 @@ package tct_pkg;
     return word;
   endfunction
 
+  // Shift a signed value right and saturate it to a record field
+  function automatic logic [13:0] position_field(input logic signed [XY_W-1:0] value);
+    logic signed [XY_W-1:0] shifted;
+    shifted = value >>> 2;
+    if (shifted > XY_W'(8191)) begin
+      return 14'h1FFF;
+    end
+    if (shifted < -XY_W'(8192)) begin
+      return 14'h2000;
+    end
+    return shifted[13:0];
+  endfunction
+
+  // Position record, following its cluster record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t position_record(input position_t position);
+    record_t word;
+    logic [RADIUS_W-1:0] radius;
+    radius = position.radius >> 2;
+    word = '0;
+    word[63:55] = TYPE_POSITION;
+    word[54:41] = position_field(position.x);
+    word[40:27] = position_field(position.y);
+    word[26:14] = (radius > RADIUS_W'(8191)) ? 13'h1FFF : radius[12:0];
+    word[13:0] = position_field(XY_W'(position.angle));
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pair decision bits
+  typedef struct packed {
+    logic coplanar;
+    logic edist;
+    logic diff;
+    logic sum;
+    logic energy;
+  } pair_cuts_t;
+
+  // Pair record
+  function automatic record_t pair_record(input logic [2:0] instance_id, input pair_cuts_t cuts,
+                                          input logic [2:0] dt, input logic [1:0] top_slot,
+                                          input logic [1:0] bottom_slot, input frame_t frame,
+                                          input logic align_err);
+    record_t word;
+    word = '0;
+    word[63:55] = TYPE_PAIR;
+    word[54:52] = instance_id;
+    word[50:46] = cuts;
+    word[41:32] = frame[9:0];
+    word[31] = align_err;
+    word[30:28] = dt;
+    word[27:26] = top_slot;
+    word[25:24] = bottom_slot;
+    word[15:0] = frame;
+    return word;
+  endfunction
+
+  // Multiplicity record
+  function automatic record_t mult_record(input logic [MULT_TOTAL_W-1:0] total,
+                                          input logic [MULT_HALF_W-1:0] bottom,
+                                          input logic [MULT_HALF_W-1:0] top, input frame_t frame,
+                                          input logic align_err);
+    record_t word;
+    word = '0;
+    word[63:55] = TYPE_MULT;
+    word[54:47] = total;
+    word[46:40] = bottom;
+    word[39:33] = top;
+    word[31] = align_err;
+    word[25:16] = frame[9:0];
+    word[15:0] = frame;
+    return word;
+  endfunction
+
+  // Calibration trigger bits and flags
+  typedef struct packed {
+    logic pulser;
+    logic hodo;
+    logic cosmic;
+    logic led;
+  } calib_fire_t;
+
+  typedef struct packed {
+    logic hodo_bottom;
+    logic hodo_top;
+    logic cosmic_bottom;
+    logic cosmic_top;
+  } calib_flags_t;
+
+  // Calibration record
+  function automatic record_t calib_record(input calib_fire_t fire, input calib_flags_t flags,
+                                           input frame_t frame, input logic align_err);
+    record_t word;
+    word = '0;
+    word[63:55] = TYPE_CALIB;
+    word[54:51] = fire;
+    word[50:47] = flags;
+    word[41:32] = frame[9:0];
+    word[31] = align_err;
+    word[15:0] = frame;
+    return word;
+  endfunction
+
   // Run and cluster configuration
   typedef struct packed {
     logic [ALIGN_W-1:0]   align_delay;
@@ -284,6 +427,66 @@ package tct_pkg;
     logic [WINDOW_W-1:0]     after_frames;
     logic [WORD_LIMIT_W-1:0] word_limit;
   } cfg_readout_t;
+
+  // Pair instance configuration
+  typedef struct packed {
+    logic                    enable;
+    logic                    sum_enable;
+    logic                    diff_enable;
+    logic                    edist_enable;
+    logic                    coplanar_enable;
+    sum_t                    emin;
+    sum_t                    emax;
+    logic [NHIT_W-1:0]       nmin;
+    logic [PAIR_SUM_W-1:0]   sum_min;
+    logic [PAIR_SUM_W-1:0]   sum_max;
+    sum_t                    diff_max;
+    logic [EDIST_F_W-1:0]    edist_f;
+    sum_t                    edist_threshold;
+    logic [ANGLE_W-1:0]      coplanar_max;
+    logic [K_W-1:0]          window;
+  } cfg_pair_t;
+
+  // Hodoscope configuration
+  typedef struct packed {
+    energy_t                 hit_threshold;
+    logic [TILE_SUM_W-1:0]   tile_threshold;
+    logic [PERSIST_W-1:0]    persist;
+  } cfg_hodo_t;
+
+  // Multiplicity configuration
+  typedef struct packed {
+    logic                     enable;
+    sum_t                     emin;
+    sum_t                     emax;
+    logic [NHIT_W-1:0]        nmin;
+    logic [MULT_WINDOW_W-1:0] window;
+    logic [MULT_HALF_W-1:0]   top_min;
+    logic [MULT_HALF_W-1:0]   bottom_min;
+    logic [MULT_TOTAL_W-1:0]  total_min;
+  } cfg_mult_t;
+
+  // Calibration trigger configuration
+  typedef struct packed {
+    logic                       led_enable;
+    logic                       cosmic_top_enable;
+    logic                       cosmic_bottom_enable;
+    logic                       hodo_top_enable;
+    logic                       hodo_bottom_enable;
+    logic                       pulser_enable;
+    logic                       pulser_random;
+    logic [RAW_W-1:0]           led_threshold;
+    logic [RAW_W-1:0]           cosmic_threshold;
+    logic [COSMIC_WINDOW_W-1:0] cosmic_window;
+    logic [PULSER_W-1:0]        pulser_step;
+  } cfg_calib_t;
+
+  // Histogram configuration
+  typedef struct packed {
+    logic                    filter_enable;
+    logic [XTAL_W-1:0]       filter_crystal;
+    logic [HIST_SHIFT_W-1:0] energy_shift;
+  } cfg_hist_t;
 
   // Whole shadow configuration
   typedef struct packed {
@@ -342,6 +545,13 @@ package tct_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TRIG_MAP_BASE = 16'h1400;
   localparam logic [APB_ADDR_W-1:0] REG_PRESCALE_BASE = 16'h1480;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_TABLE_BASE = 16'h4000;
+
+  // Table bus entries, one per word of the table window at 0x4000
+  localparam logic [TBL_INDEX_W-1:0] TBL_CAL_BASE = 12'h000;
+  localparam logic [TBL_INDEX_W-1:0] TBL_GEO_COL_BASE = 12'h800;
+  localparam logic [TBL_INDEX_W-1:0] TBL_GEO_ROW_BASE = 12'h880;
+  localparam logic [TBL_INDEX_W-1:0] TBL_HODO_MATCH_BASE = 12'h900;
+  localparam logic [TBL_INDEX_W-1:0] TBL_HODO_RANGE_BASE = 12'h980;
   localparam logic [APB_ADDR_W-1:0] MON_LINK_BASE = 16'h8000;
   localparam int MON_LINK_STRIDE = 'h20;
   localparam logic [APB_ADDR_W-1:0] MON_TRIG_BASE = 16'h9000;

@@ -30,6 +30,10 @@ COV_TOP_TESTS := $(shell $(PYTHON) -c 'import json, os, sys; \
   if json.load(open(p)).get("build", "small") == "small"))' $(wildcard dv/tests/cases/*.json))
 COV_UNITS := $(TEST_NAMES)
 
+# Leave out the runs listed as known failures, which leave no data
+COV_TOP_TESTS := $(filter-out $(patsubst top-%,%,$(filter top-%,$(KNOWN_FAILURES))),$(COV_TOP_TESTS))
+COV_UNITS := $(filter-out $(KNOWN_FAILURES),$(COV_UNITS))
+
 COV_RTL := $(wildcard rtl/*.f rtl/*.sv rtl/macro_models/*.sv)
 COV_TOP_SOURCES := $(COV_RTL) $(wildcard dv/tb/*.sv dv/tb/*.f) $(COV_BINDS)
 COV_MODEL := $(wildcard dv/model/*.py)

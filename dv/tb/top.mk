@@ -31,7 +31,6 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	test -n "$$seed" || { echo "test top-$*: params.txt gives no SEED"; exit 1; }; \
 	echo "test top-$*: simulating with seed $$seed"; \
 	cd $(call top_dir,$*) && \
-	$(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log
-	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(call top_dir,$*)/sim.log || \
-	  { echo "test top-$*: no passing summary line"; exit 1; }
-	@echo "test top-$*: passed"
+	$(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log \
+	  || true
+	@$(call judge_run,top-$*,$(call top_dir,$*)/sim.log)

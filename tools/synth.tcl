@@ -54,7 +54,8 @@ proc read_file_list {path} {
 # Libraries of the slow corner, macros last because the first library sets the units
 set platform_dir $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
-set macros {fakeram7_256x32 fakeregfile_128x64}
+set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x34 fakeram7_256x32 fakeram7_128x64
+  fakeregfile_128x64 fakeregfile_64x64}
 set libs [list \
   $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \

@@ -16,6 +16,68 @@ module tct_ram_1p #(
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
+  // Platform macros, as kind numbers
+  localparam int NUM_KINDS = 6;
+  localparam int KIND_2048X39 = 0;
+  localparam int KIND_256X256 = 1;
+  localparam int KIND_64X256 = 2;
+  localparam int KIND_256X34 = 3;
+  localparam int KIND_256X32 = 4;
+  localparam int KIND_128X64 = 5;
+
+  function automatic int kind_depth(input int kind);
+    unique case (kind)
+      KIND_2048X39: return 2048;
+      KIND_64X256:  return 64;
+      KIND_128X64:  return 128;
+      default:      return 256;
+    endcase
+  endfunction
+
+  function automatic int kind_width(input int kind);
+    unique case (kind)
+      KIND_2048X39: return 39;
+      KIND_256X256: return 256;
+      KIND_64X256:  return 256;
+      KIND_256X34:  return 34;
+      KIND_256X32:  return 32;
+      default:      return 64;
+    endcase
+  endfunction
+
+  function automatic int kind_tiles(input int kind);
+    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+  endfunction
+
+  // Pick the fewest macros, then the fewest bits, so that the floorplan stays small
+  function automatic int best_kind();
+    int best;
+    best = 0;
+    for (int kind = 1; kind < NUM_KINDS; kind++) begin
+      if ((kind_tiles(
+              kind
+          ) < kind_tiles(
+              best
+          )) || ((kind_tiles(
+              kind
+          ) == kind_tiles(
+              best
+          )) && (kind_depth(
+              kind
+          ) * kind_width(
+              kind
+          ) < kind_depth(
+              best
+          ) * kind_width(
+              best
+          )))) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
   // o_rdata holds from the cycle after a read until the next access. The macro leaves it undefined
   // after a write.
   if (!USE_MACRO) begin : g_flops
@@ -34,9 +96,10 @@ module tct_ram_1p #(
 
     assign o_rdata = rdata_r;
   end else begin : g_macro
-    localparam int MACRO_DEPTH = 256;
-    localparam int MACRO_WIDTH = 32;
-    localparam int MACRO_ADDR_WIDTH = 8;
+    localparam int KIND = best_kind();
+    localparam int MACRO_DEPTH = kind_depth(KIND);
+    localparam int MACRO_WIDTH = kind_width(KIND);
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROW_COUNT = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLUMN_COUNT = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_WIDTH = (ROW_COUNT > 1) ? $clog2(ROW_COUNT) : 1;
@@ -62,14 +125,67 @@ module tct_ram_1p #(
       assign row_en = i_en && (row == ROW_WIDTH'(row_index));
 
       for (genvar column = 0; column < COLUMN_COUNT; column++) begin : g_column
-        fakeram7_256x32 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        logic [MACRO_WIDTH-1:0] tile_wdata;
+        logic [MACRO_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+
+        if (KIND == KIND_2048X39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else if (KIND == KIND_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else if (KIND == KIND_64X256) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else if (KIND == KIND_256X34) begin : g_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else if (KIND == KIND_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end else begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (row_en),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
+          );
+        end
       end
     end
 

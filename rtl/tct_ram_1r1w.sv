@@ -17,6 +17,35 @@ module tct_ram_1r1w #(
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
+  // Platform register files, as kind numbers, all 64 bits wide
+  localparam int NUM_KINDS = 2;
+  localparam int KIND_128X64 = 0;
+  localparam int KIND_64X64 = 1;
+
+  function automatic int kind_depth(input int kind);
+    return (kind == KIND_64X64) ? 64 : 128;
+  endfunction
+
+  // Pick the fewest macros, then the shallower one
+  function automatic int best_kind();
+    int best;
+    best = KIND_128X64;
+    for (int kind = 1; kind < NUM_KINDS; kind++) begin
+      if (((DEPTH + kind_depth(
+              kind
+          ) - 1) / kind_depth(
+              kind
+          )) <= ((DEPTH + kind_depth(
+              best
+          ) - 1) / kind_depth(
+              best
+          ))) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
   // A read of the address being written returns the old data. o_rdata holds until the next read.
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
@@ -36,9 +65,10 @@ module tct_ram_1r1w #(
 
     assign o_rdata = rdata_r;
   end else begin : g_macro
-    localparam int MACRO_DEPTH = 128;
+    localparam int KIND = best_kind();
+    localparam int MACRO_DEPTH = kind_depth(KIND);
     localparam int MACRO_WIDTH = 64;
-    localparam int MACRO_ADDR_WIDTH = 7;
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROW_COUNT = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLUMN_COUNT = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_WIDTH = (ROW_COUNT > 1) ? $clog2(ROW_COUNT) : 1;
@@ -72,17 +102,37 @@ module tct_ram_1r1w #(
       assign row_re = i_re && (read_row == ROW_WIDTH'(row_index));
 
       for (genvar column = 0; column < COLUMN_COUNT; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .wen_in   (row_we),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .waddr_in (macro_waddr),
-            .wdata_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .rdata_out(row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        logic [MACRO_WIDTH-1:0] tile_wdata;
+        logic [MACRO_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+
+        if (KIND == KIND_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .wen_in   (row_we),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(tile_rdata)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .wen_in   (row_we),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rdata_out(tile_rdata)
+          );
+        end
       end
     end
 

@@ -2,9 +2,9 @@
 
 module tb_tct_ram;
 
-  localparam int CHECKERS = 8;
+  localparam int CHECKERS = 11;
   localparam int CYCLES = 20000;
-  localparam int TIMEOUT = 10 * (CYCLES + 4096);
+  localparam int TIMEOUT = 10 * (CYCLES + 8192);
 
   logic clk = 1'b0;
   int passed[CHECKERS];
@@ -117,6 +117,47 @@ module tb_tct_ram;
       .o_passed(passed[7]),
       .o_failed(failed[7]),
       .o_done  (done[7])
+  );
+
+  // Shapes that pick the other platform macros: a record-ring group of seven 2048x39 macros, a
+  // half-used 2048x39, and 64-deep register files
+  ram_1p_checker #(
+      .NAME  ("ram_1p 2048x256 macro"),
+      .DEPTH (2048),
+      .WIDTH (256),
+      .SEED  (25),
+      .CYCLES(CYCLES)
+  ) u_1p_macro_deep (
+      .i_clk   (clk),
+      .o_passed(passed[8]),
+      .o_failed(failed[8]),
+      .o_done  (done[8])
+  );
+
+  ram_1p_checker #(
+      .NAME  ("ram_1p 1024x38 macro"),
+      .DEPTH (1024),
+      .WIDTH (38),
+      .SEED  (26),
+      .CYCLES(CYCLES)
+  ) u_1p_macro_half (
+      .i_clk   (clk),
+      .o_passed(passed[9]),
+      .o_failed(failed[9]),
+      .o_done  (done[9])
+  );
+
+  ram_1r1w_checker #(
+      .NAME  ("ram_1r1w 64x300 macro"),
+      .DEPTH (64),
+      .WIDTH (300),
+      .SEED  (27),
+      .CYCLES(CYCLES)
+  ) u_1r1w_macro_shallow (
+      .i_clk   (clk),
+      .o_passed(passed[10]),
+      .o_failed(failed[10]),
+      .o_done  (done[10])
   );
 
   // Stop a hung run

@@ -17,12 +17,13 @@ module tct_readout
     input frame_t i_rel_frame,
     input logic   i_synced,
 
-    // Cluster records
+    // Cluster and position records
     input logic                       i_cluster_valid,
     input frame_t                     i_cluster_frame,
     input logic                       i_cluster_top,
     input logic    [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
     input record_t [MAX_CLUSTERS-1:0] i_cluster_rec,
+    input record_t [MAX_CLUSTERS-1:0] i_position_rec,
 
     // Singles records
     input logic                      i_single_valid,
@@ -30,6 +31,20 @@ module tct_readout
     input logic                      i_single_top,
     input logic    [NUM_SINGLES-1:0] i_single_fire,
     input record_t [NUM_SINGLES-1:0] i_single_rec,
+
+    // Pair records
+    input logic                    i_pair_valid,
+    input frame_t                  i_pair_frame,
+    input logic    [NUM_PAIRS-1:0] i_pair_fire,
+    input record_t [NUM_PAIRS-1:0] i_pair_rec,
+
+    // Multiplicity and calibration records
+    input logic        i_mc_valid,
+    input frame_t      i_mc_frame,
+    input logic        i_mult_fire,
+    input record_t     i_mult_rec,
+    input calib_fire_t i_calib_fire,
+    input record_t     i_calib_rec,
 
     // L1 accepts
     input  logic   i_l1a_valid,
@@ -61,76 +76,74 @@ module tct_readout
     output logic o_trunc_event
 );
 
-  localparam logic [WINDOW_W-1:0] BEFORE_RESET = WINDOW_W'(2);
-  localparam logic [WINDOW_W-1:0] AFTER_RESET = WINDOW_W'(2);
-  localparam logic [WORD_LIMIT_W-1:0] WORD_LIMIT_RESET = WORD_LIMIT_W'(4095);
   localparam logic [APB_ADDR_W-1:0] EVENT_COUNT_ADDR = MON_READOUT_BASE;
   localparam logic [APB_ADDR_W-1:0] DROP_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(4);
   localparam logic [APB_ADDR_W-1:0] TRUNC_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(8);
 
   // Gather to writer
-  logic                                            read_valid;
-  frame_t                                          read_frame;
-  logic                                            gather_valid;
-  frame_t                                          gather_frame;
-  logic                                            gather_present;
-  logic         [ FRAME_WORDS-1:0]                 gather_word_valid;
-  record_t      [ FRAME_WORDS-1:0]                 gather_word;
+  logic                             read_valid;
+  frame_t                           read_frame;
+  logic                             gather_valid;
+  frame_t                           gather_frame;
+  logic                             gather_present;
+  logic         [  FRAME_WORDS-1:0] gather_word_valid;
+  record_t      [  FRAME_WORDS-1:0] gather_word;
 
   // Writer to ring
-  logic         [  RING_BANKS-1:0]                 bank_we;
-  logic         [  RING_BANKS-1:0][BANK_ROW_W-1:0] bank_row;
-  record_t      [  RING_BANKS-1:0]                 bank_wdata;
-  logic                                            index_we;
-  index_entry_t                                    index_wdata;
-  logic                                            step;
-  frame_t                                          step_frame;
-  logic                                            written_valid;
-  frame_t                                          written_frame;
-  pos_t                                            write_pos;
+  logic                             row_we;
+  logic         [ INDEX_ADDR_W-1:0] row;
+  logic         [   ROW_GROUPS-1:0] group_we;
+  group_t       [   ROW_GROUPS-1:0] row_wdata;
+  index_entry_t                     index_wdata;
+  logic                             step;
+  frame_t                           step_frame;
+  logic                             written_valid;
+  frame_t                           written_frame;
+  logic                             first_valid;
+  frame_t                           first_frame;
 
   // Reader to ring
-  logic                                            word_re;
-  logic         [ RING_ADDR_W-1:0]                 word_addr;
-  record_t                                         word;
-  logic                                            index_re;
-  logic         [INDEX_ADDR_W-1:0]                 index_addr;
-  index_entry_t                                    index_entry;
-  logic                                            index_written;
+  logic                             group_re;
+  logic         [ INDEX_ADDR_W-1:0] group_row;
+  logic         [GROUP_INDEX_W-1:0] group_index;
+  group_t                           group_data;
+  logic                             index_re;
+  logic         [ INDEX_ADDR_W-1:0] index_addr;
+  index_entry_t [              1:0] index_entry;
 
   // Queue and reader
-  logic                                            drop;
-  logic                                            head_valid;
-  logic                                            head_ready;
-  frame_t                                          head_frame;
-  logic                                            head_expired;
-  logic                                            pop;
-  logic                                            event_done;
-  logic                                            event_flagged;
+  logic                             drop;
+  logic                             head_valid;
+  logic                             head_ready;
+  frame_t                           head_frame;
+  logic                             head_expired;
+  logic                             pop;
+  logic                             event_done;
+  logic                             event_flagged;
 
   // Active configuration
-  frame_t                                          commit_lag;
-  frame_t                                          staged_lag;
-  logic                                            cfg_capture;
-  logic                                            staged_valid_r;
-  frame_t                                          staged_frame_r;
-  cfg_readout_t                                    staged_cfg_r;
-  logic                                            cfg_switch;
-  logic                                            cfg_switched_r;
-  logic         [    WINDOW_W-1:0]                 before_r;
-  logic         [    WINDOW_W-1:0]                 after_r;
-  logic         [WORD_LIMIT_W-1:0]                 word_limit_r;
+  frame_t                           commit_lag;
+  frame_t                           staged_lag;
+  logic                             cfg_capture;
+  logic                             staged_valid_r;
+  frame_t                           staged_frame_r;
+  cfg_readout_t                     staged_cfg_r;
+  logic                             cfg_switch;
+  logic                             cfg_switched_r;
+  logic         [     WINDOW_W-1:0] before_r;
+  logic         [     WINDOW_W-1:0] after_r;
+  logic         [ WORD_LIMIT_W-1:0] word_limit_r;
 
   // Counters
-  logic         [   COUNTER_W-1:0]                 event_count_r;
-  logic         [   COUNTER_W-1:0]                 drop_count_r;
-  logic         [   COUNTER_W-1:0]                 trunc_count_r;
-  logic         [   COUNTER_W-1:0]                 event_snap_r;
-  logic         [   COUNTER_W-1:0]                 drop_snap_r;
-  logic         [   COUNTER_W-1:0]                 trunc_snap_r;
-  logic         [  APB_DATA_W-1:0]                 mon_rdata_r;
-  logic                                            drop_event_r;
-  logic                                            trunc_event_r;
+  logic         [    COUNTER_W-1:0] event_count_r;
+  logic         [    COUNTER_W-1:0] drop_count_r;
+  logic         [    COUNTER_W-1:0] trunc_count_r;
+  logic         [    COUNTER_W-1:0] event_snap_r;
+  logic         [    COUNTER_W-1:0] drop_snap_r;
+  logic         [    COUNTER_W-1:0] trunc_snap_r;
+  logic         [   APB_DATA_W-1:0] mon_rdata_r;
+  logic                             drop_event_r;
+  logic                             trunc_event_r;
 
   // Write frame F at the release of F+30
   assign read_valid = i_rel_valid;
@@ -139,16 +152,29 @@ module tct_readout
   tct_readout_gather u_gather (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_rel_valid        (i_rel_valid),
+      .i_rel_frame        (i_rel_frame),
       .i_cluster_valid    (i_cluster_valid),
       .i_cluster_frame    (i_cluster_frame),
       .i_cluster_top      (i_cluster_top),
       .i_cluster_rec_valid(i_cluster_rec_valid),
       .i_cluster_rec      (i_cluster_rec),
+      .i_position_rec     (i_position_rec),
       .i_single_valid     (i_single_valid),
       .i_single_frame     (i_single_frame),
       .i_single_top       (i_single_top),
       .i_single_fire      (i_single_fire),
       .i_single_rec       (i_single_rec),
+      .i_pair_valid       (i_pair_valid),
+      .i_pair_frame       (i_pair_frame),
+      .i_pair_fire        (i_pair_fire),
+      .i_pair_rec         (i_pair_rec),
+      .i_mc_valid         (i_mc_valid),
+      .i_mc_frame         (i_mc_frame),
+      .i_mult_fire        (i_mult_fire),
+      .i_mult_rec         (i_mult_rec),
+      .i_calib_fire       (i_calib_fire),
+      .i_calib_rec        (i_calib_rec),
       .i_read_valid       (read_valid),
       .i_read_frame       (read_frame),
       .o_frame_valid      (gather_valid),
@@ -161,38 +187,41 @@ module tct_readout
   tct_readout_writer u_writer (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_phase        (i_phase),
       .i_frame_valid  (gather_valid),
       .i_frame        (gather_frame),
       .i_frame_present(gather_present),
       .i_word_valid   (gather_word_valid),
       .i_word         (gather_word),
-      .o_bank_we      (bank_we),
-      .o_bank_row     (bank_row),
-      .o_bank_wdata   (bank_wdata),
-      .o_index_we     (index_we),
+      .o_row_we       (row_we),
+      .o_row          (row),
+      .o_group_we     (group_we),
+      .o_row_wdata    (row_wdata),
       .o_index_wdata  (index_wdata),
       .o_step         (step),
       .o_step_frame   (step_frame),
       .o_written_valid(written_valid),
       .o_written_frame(written_frame),
-      .o_write_pos    (write_pos)
+      .o_first_valid  (first_valid),
+      .o_first_frame  (first_frame)
   );
 
   tct_readout_ring u_ring (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_bank_we      (bank_we),
-      .i_bank_row     (bank_row),
-      .i_bank_wdata   (bank_wdata),
-      .i_index_we     (index_we),
-      .i_index_wdata  (index_wdata),
-      .i_word_re      (word_re),
-      .i_word_addr    (word_addr),
-      .o_word         (word),
-      .i_index_re     (index_re),
-      .i_index_addr   (index_addr),
-      .o_index_entry  (index_entry),
-      .o_index_written(index_written)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_phase      (i_phase),
+      .i_row_we     (row_we),
+      .i_row        (row),
+      .i_group_we   (group_we),
+      .i_row_wdata  (row_wdata),
+      .i_index_wdata(index_wdata),
+      .i_group_re   (group_re),
+      .i_group_row  (group_row),
+      .i_group_index(group_index),
+      .o_group      (group_data),
+      .i_index_re   (index_re),
+      .i_index_addr (index_addr),
+      .o_index_entry(index_entry)
   );
 
   // Take the shadow when the write of frame C starts, while the commit is still pending, and
@@ -221,9 +250,9 @@ module tct_readout
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      before_r <= BEFORE_RESET;
-      after_r <= AFTER_RESET;
-      word_limit_r <= WORD_LIMIT_RESET;
+      before_r <= WINDOW_W'(RESET_BEFORE);
+      after_r <= WINDOW_W'(RESET_AFTER);
+      word_limit_r <= WORD_LIMIT_W'(RESET_WORD_LIMIT);
       cfg_switched_r <= 1'b0;
     end else begin
       cfg_switched_r <= cfg_switch;
@@ -256,6 +285,7 @@ module tct_readout
   tct_readout_reader u_reader (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_phase        (i_phase),
       .i_head_valid   (head_valid),
       .i_head_ready   (head_ready),
       .i_head_frame   (head_frame),
@@ -264,17 +294,18 @@ module tct_readout
       .i_l1a_drop     (drop),
       .i_written_valid(written_valid),
       .i_written_frame(written_frame),
-      .i_write_pos    (write_pos),
+      .i_first_valid  (first_valid),
+      .i_first_frame  (first_frame),
       .i_before       (before_r),
       .i_after        (after_r),
       .i_word_limit   (word_limit_r),
-      .o_word_re      (word_re),
-      .o_word_addr    (word_addr),
-      .i_word         (word),
+      .o_group_re     (group_re),
+      .o_group_row    (group_row),
+      .o_group_index  (group_index),
+      .i_group        (group_data),
       .o_index_re     (index_re),
       .o_index_addr   (index_addr),
       .i_index_entry  (index_entry),
-      .i_index_written(index_written),
       .o_axis_tvalid  (o_axis_tvalid),
       .o_axis_tdata   (o_axis_tdata),
       .o_axis_tlast   (o_axis_tlast),
@@ -349,6 +380,8 @@ module tct_readout
         i_rel_valid,
         i_cluster_valid,
         i_single_valid,
+        i_pair_valid,
+        i_mc_valid,
         i_l1a_valid,
         i_axis_tready,
         i_mon_snapshot,

@@ -7,12 +7,17 @@ module tct_readout_gather
     input logic i_clk,
     input logic i_rst_n,
 
-    // Cluster records, one half-frame a cycle
+    // Releases, for the arrival checks
+    input logic   i_rel_valid,
+    input frame_t i_rel_frame,
+
+    // Cluster and position records, one half-frame a cycle
     input logic                       i_cluster_valid,
     input frame_t                     i_cluster_frame,
     input logic                       i_cluster_top,
     input logic    [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
     input record_t [MAX_CLUSTERS-1:0] i_cluster_rec,
+    input record_t [MAX_CLUSTERS-1:0] i_position_rec,
 
     // Singles records, one half-frame a cycle
     input logic                      i_single_valid,
@@ -20,6 +25,20 @@ module tct_readout_gather
     input logic                      i_single_top,
     input logic    [NUM_SINGLES-1:0] i_single_fire,
     input record_t [NUM_SINGLES-1:0] i_single_rec,
+
+    // Pair records, one frame a cycle
+    input logic                    i_pair_valid,
+    input frame_t                  i_pair_frame,
+    input logic    [NUM_PAIRS-1:0] i_pair_fire,
+    input record_t [NUM_PAIRS-1:0] i_pair_rec,
+
+    // Multiplicity and calibration records, one frame a cycle
+    input logic        i_mc_valid,
+    input frame_t      i_mc_frame,
+    input logic        i_mult_fire,
+    input record_t     i_mult_rec,
+    input calib_fire_t i_calib_fire,
+    input record_t     i_calib_rec,
 
     // Frame request and its records three cycles later
     input  logic                      i_read_valid,
@@ -31,14 +50,13 @@ module tct_readout_gather
     output record_t [FRAME_WORDS-1:0] o_word
 );
 
-  localparam int CLUSTER_ENTRY_W = FRAME_W + MAX_CLUSTERS + MAX_CLUSTERS * RECORD_W;
-  localparam int SINGLE_ENTRY_W = FRAME_W + NUM_SINGLES + NUM_SINGLES * RECORD_W;
   localparam int GATHER_DEPTH = 2 * GATHER_SLOTS;
 
   typedef struct packed {
     frame_t                     frame;
     logic [MAX_CLUSTERS-1:0]    valid;
-    record_t [MAX_CLUSTERS-1:0] rec;
+    record_t [MAX_CLUSTERS-1:0] cluster;
+    record_t [MAX_CLUSTERS-1:0] position;
   } cluster_entry_t;
 
   typedef struct packed {
@@ -47,27 +65,55 @@ module tct_readout_gather
     record_t [NUM_SINGLES-1:0] rec;
   } single_entry_t;
 
+  typedef struct packed {
+    frame_t                  frame;
+    logic [NUM_PAIRS-1:0]    fire;
+    record_t [NUM_PAIRS-1:0] rec;
+  } pair_entry_t;
+
+  typedef struct packed {
+    frame_t  frame;
+    logic    mult_fire;
+    logic    calib_fire;
+    record_t mult;
+    record_t calib;
+  } mc_entry_t;
+
   cluster_entry_t                     cluster_wdata;
   cluster_entry_t                     cluster_rdata;
   single_entry_t                      single_wdata;
   single_entry_t                      single_rdata;
+  pair_entry_t                        pair_wdata;
+  pair_entry_t                        pair_rdata;
+  mc_entry_t                          mc_wdata;
+  mc_entry_t                          mc_rdata;
   logic           [GATHER_ADDR_W-1:0] cluster_waddr;
   logic           [GATHER_ADDR_W-1:0] single_waddr;
   logic           [GATHER_ADDR_W-1:0] read_addr;
+  logic           [GATHER_SLOT_W-1:0] pair_waddr;
+  logic           [GATHER_SLOT_W-1:0] mc_waddr;
+  logic           [GATHER_SLOT_W-1:0] frame_addr;
   logic           [ GATHER_DEPTH-1:0] cluster_written_r;
   logic           [ GATHER_DEPTH-1:0] single_written_r;
+  logic           [ GATHER_SLOTS-1:0] pair_written_r;
+  logic           [ GATHER_SLOTS-1:0] mc_written_r;
   logic                               read_top_r;
   logic                               read_bottom_r;
   frame_t                             read_frame_r;
   logic                               read_cluster_written_r;
   logic                               read_single_written_r;
+  logic                               read_pair_written_r;
+  logic                               read_mc_written_r;
   logic                               top_cluster_match_r;
   logic           [ MAX_CLUSTERS-1:0] top_cluster_valid_r;
   record_t        [ MAX_CLUSTERS-1:0] top_cluster_rec_r;
+  record_t        [ MAX_CLUSTERS-1:0] top_position_rec_r;
   logic           [  NUM_SINGLES-1:0] top_single_fire_r;
   record_t        [  NUM_SINGLES-1:0] top_single_rec_r;
   logic                               cluster_match;
   logic                               single_match;
+  logic                               pair_match;
+  logic                               mc_match;
   logic           [  FRAME_WORDS-1:0] word_valid_nxt;
   record_t        [  FRAME_WORDS-1:0] word_nxt;
   logic                               frame_valid_r;
@@ -76,23 +122,35 @@ module tct_readout_gather
   logic           [  FRAME_WORDS-1:0] word_valid_r;
   record_t        [  FRAME_WORDS-1:0] word_r;
 
-  // Write each half-frame into the slot of its frame
+  // Write each half-frame or frame into the slot of its frame
   assign cluster_waddr = {i_cluster_frame[GATHER_SLOT_W-1:0], i_cluster_top};
   assign single_waddr = {i_single_frame[GATHER_SLOT_W-1:0], i_single_top};
+  assign pair_waddr = i_pair_frame[GATHER_SLOT_W-1:0];
+  assign mc_waddr = i_mc_frame[GATHER_SLOT_W-1:0];
   assign cluster_wdata = '{
           frame: i_cluster_frame,
           valid: i_cluster_rec_valid,
-          rec: i_cluster_rec
+          cluster: i_cluster_rec,
+          position: i_position_rec
       };
   assign single_wdata = '{frame: i_single_frame, fire: i_single_fire, rec: i_single_rec};
+  assign pair_wdata = '{frame: i_pair_frame, fire: i_pair_fire, rec: i_pair_rec};
+  assign mc_wdata = '{
+          frame: i_mc_frame,
+          mult_fire: i_mult_fire,
+          calib_fire: |i_calib_fire,
+          mult: i_mult_rec,
+          calib: i_calib_rec
+      };
 
-  // Read the top half, then the bottom half
+  // Read the top half with the frame records, then the bottom half
   assign read_addr = i_read_valid ? {i_read_frame[GATHER_SLOT_W-1:0], 1'b1} :
       {read_frame_r[GATHER_SLOT_W-1:0], 1'b0};
+  assign frame_addr = i_read_frame[GATHER_SLOT_W-1:0];
 
   tct_ram_1r1w #(
       .DEPTH(GATHER_DEPTH),
-      .WIDTH(CLUSTER_ENTRY_W)
+      .WIDTH($bits(cluster_entry_t))
   ) u_cluster_ram (
       .i_clk  (i_clk),
       .i_we   (i_cluster_valid),
@@ -105,7 +163,7 @@ module tct_readout_gather
 
   tct_ram_1r1w #(
       .DEPTH(GATHER_DEPTH),
-      .WIDTH(SINGLE_ENTRY_W)
+      .WIDTH($bits(single_entry_t))
   ) u_single_ram (
       .i_clk  (i_clk),
       .i_we   (i_single_valid),
@@ -116,17 +174,51 @@ module tct_readout_gather
       .o_rdata(single_rdata)
   );
 
+  tct_ram_1r1w #(
+      .DEPTH(GATHER_SLOTS),
+      .WIDTH($bits(pair_entry_t))
+  ) u_pair_ram (
+      .i_clk  (i_clk),
+      .i_we   (i_pair_valid),
+      .i_waddr(pair_waddr),
+      .i_wdata(pair_wdata),
+      .i_re   (i_read_valid),
+      .i_raddr(frame_addr),
+      .o_rdata(pair_rdata)
+  );
+
+  tct_ram_1r1w #(
+      .DEPTH(GATHER_SLOTS),
+      .WIDTH($bits(mc_entry_t))
+  ) u_mc_ram (
+      .i_clk  (i_clk),
+      .i_we   (i_mc_valid),
+      .i_waddr(mc_waddr),
+      .i_wdata(mc_wdata),
+      .i_re   (i_read_valid),
+      .i_raddr(frame_addr),
+      .o_rdata(mc_rdata)
+  );
+
   // Mark entries written since reset, so that stale contents never match a tag
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cluster_written_r <= '0;
       single_written_r  <= '0;
+      pair_written_r    <= '0;
+      mc_written_r      <= '0;
     end else begin
       if (i_cluster_valid) begin
         cluster_written_r[cluster_waddr] <= 1'b1;
       end
       if (i_single_valid) begin
         single_written_r[single_waddr] <= 1'b1;
+      end
+      if (i_pair_valid) begin
+        pair_written_r[pair_waddr] <= 1'b1;
+      end
+      if (i_mc_valid) begin
+        mc_written_r[mc_waddr] <= 1'b1;
       end
     end
   end
@@ -142,9 +234,12 @@ module tct_readout_gather
     end
   end
 
+  // The pair and multiplicity entries are read once and hold until the next request
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
       read_frame_r <= i_read_frame;
+      read_pair_written_r <= pair_written_r[frame_addr];
+      read_mc_written_r <= mc_written_r[frame_addr];
     end
     if (i_read_valid || read_top_r) begin
       read_cluster_written_r <= cluster_written_r[read_addr];
@@ -152,16 +247,19 @@ module tct_readout_gather
     end
   end
 
-  // Match the tags of the entry just read
+  // Match the tags of the entries just read
   assign cluster_match = read_cluster_written_r && (cluster_rdata.frame == read_frame_r);
-  assign single_match  = read_single_written_r && (single_rdata.frame == read_frame_r);
+  assign single_match = read_single_written_r && (single_rdata.frame == read_frame_r);
+  assign pair_match = read_pair_written_r && (pair_rdata.frame == read_frame_r);
+  assign mc_match = read_mc_written_r && (mc_rdata.frame == read_frame_r);
 
   // Hold the top half
   always_ff @(posedge i_clk) begin
     if (read_top_r) begin
       top_cluster_match_r <= cluster_match;
       top_cluster_valid_r <= cluster_match ? cluster_rdata.valid : '0;
-      top_cluster_rec_r <= cluster_rdata.rec;
+      top_cluster_rec_r <= cluster_rdata.cluster;
+      top_position_rec_r <= cluster_rdata.position;
       top_single_fire_r <= single_match ? single_rdata.fire : '0;
       top_single_rec_r <= single_rdata.rec;
     end
@@ -172,10 +270,14 @@ module tct_readout_gather
     word_valid_nxt = '0;
     word_nxt = '0;
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-      word_valid_nxt[slot] = top_cluster_valid_r[slot];
-      word_nxt[slot] = top_cluster_rec_r[slot];
-      word_valid_nxt[MAX_CLUSTERS+slot] = cluster_match && cluster_rdata.valid[slot];
-      word_nxt[MAX_CLUSTERS+slot] = cluster_rdata.rec[slot];
+      word_valid_nxt[2*slot] = top_cluster_valid_r[slot];
+      word_valid_nxt[2*slot+1] = top_cluster_valid_r[slot];
+      word_nxt[2*slot] = top_cluster_rec_r[slot];
+      word_nxt[2*slot+1] = top_position_rec_r[slot];
+      word_valid_nxt[HALF_WORDS+2*slot] = cluster_match && cluster_rdata.valid[slot];
+      word_valid_nxt[HALF_WORDS+2*slot+1] = cluster_match && cluster_rdata.valid[slot];
+      word_nxt[HALF_WORDS+2*slot] = cluster_rdata.cluster[slot];
+      word_nxt[HALF_WORDS+2*slot+1] = cluster_rdata.position[slot];
     end
     for (int unit = 0; unit < NUM_SINGLES; unit++) begin
       word_valid_nxt[SINGLE_BASE+2*unit] = top_single_fire_r[unit];
@@ -183,6 +285,14 @@ module tct_readout_gather
       word_valid_nxt[SINGLE_BASE+2*unit+1] = single_match && single_rdata.fire[unit];
       word_nxt[SINGLE_BASE+2*unit+1] = single_rdata.rec[unit];
     end
+    for (int unit = 0; unit < NUM_PAIRS; unit++) begin
+      word_valid_nxt[PAIR_BASE+unit] = pair_match && pair_rdata.fire[unit];
+      word_nxt[PAIR_BASE+unit] = pair_rdata.rec[unit];
+    end
+    word_valid_nxt[MULT_SLOT] = mc_match && mc_rdata.mult_fire;
+    word_nxt[MULT_SLOT] = mc_rdata.mult;
+    word_valid_nxt[CALIB_SLOT] = mc_match && mc_rdata.calib_fire;
+    word_nxt[CALIB_SLOT] = mc_rdata.calib;
   end
 
   // Register the frame
@@ -215,6 +325,127 @@ module tct_readout_gather
 
   default disable iff (!i_rst_n);
 
+  // Releases since reset, the last release jump, and the last frame seen on each stream
+  logic         released_r;
+  frame_t       rel_last_r;
+  logic         jumped_r;
+  frame_t       jump_from_r;
+  frame_t       jump_to_r;
+  logic   [1:0] cluster_seen_r;
+  frame_t [1:0] cluster_last_r;
+  logic   [1:0] single_seen_r;
+  frame_t [1:0] single_last_r;
+  logic         pair_seen_r;
+  frame_t       pair_last_r;
+  logic         mc_seen_r;
+  frame_t       mc_last_r;
+  frame_t       rel_lag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= 1'b0;
+      jumped_r <= 1'b0;
+      cluster_seen_r <= '0;
+      single_seen_r <= '0;
+      pair_seen_r <= 1'b0;
+      mc_seen_r <= 1'b0;
+    end else begin
+      if (i_rel_valid) begin
+        released_r <= 1'b1;
+        rel_last_r <= i_rel_frame;
+      end
+      if (i_rel_valid && released_r && (rel_lag != FRAME_W'(1))) begin
+        jumped_r <= 1'b1;
+        jump_from_r <= rel_last_r;
+        jump_to_r <= i_rel_frame;
+      end
+      if (i_cluster_valid) begin
+        cluster_seen_r[i_cluster_top] <= 1'b1;
+        cluster_last_r[i_cluster_top] <= i_cluster_frame;
+      end
+      if (i_single_valid) begin
+        single_seen_r[i_single_top] <= 1'b1;
+        single_last_r[i_single_top] <= i_single_frame;
+      end
+      if (i_pair_valid) begin
+        pair_seen_r <= 1'b1;
+        pair_last_r <= i_pair_frame;
+      end
+      if (i_mc_valid) begin
+        mc_seen_r <= 1'b1;
+        mc_last_r <= i_mc_frame;
+      end
+    end
+  end
+
+  // Frame F arrives before its read at the release of F + WORD_READY_FRAMES, that is no later than
+  // in the cycle of the release of F + WORD_READY_FRAMES - 1, unless a lowered ALIGN_DELAY passed
+  // over that release. The state goes in as arguments, which are sampled.
+  function automatic logic on_time(input frame_t frame, input logic released, input frame_t last,
+                                   input logic jumped, input frame_t from, input frame_t to);
+    frame_t lag;
+    frame_t deadline;
+    frame_t past_from;
+    frame_t before_to;
+    lag = last - frame;
+    deadline = frame + FRAME_W'(WORD_READY_FRAMES - 1);
+    past_from = deadline - from;
+    before_to = to - deadline;
+    return released && (lag[FRAME_W-1] || (lag < FRAME_W'(WORD_READY_FRAMES - 1)) ||
+        (jumped && !past_from[FRAME_W-1] && (past_from != '0) && !before_to[FRAME_W-1] &&
+        (before_to != '0)));
+  endfunction
+
+  // A stream moves on by at least one frame
+  function automatic logic frame_after(input frame_t frame, input frame_t last);
+    frame_t step;
+    step = frame - last;
+    return !step[FRAME_W-1] && (step != '0);
+  endfunction
+
+  assign rel_lag = i_rel_frame - rel_last_r;
+
+  a_cluster_on_time :
+  assert property (i_cluster_valid |-> on_time(
+      i_cluster_frame, released_r, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  a_single_on_time :
+  assert property (i_single_valid |-> on_time(
+      i_single_frame, released_r, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  a_pair_on_time :
+  assert property (i_pair_valid |-> on_time(
+      i_pair_frame, released_r, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  a_mc_on_time :
+  assert property (i_mc_valid |-> on_time(
+      i_mc_frame, released_r, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  // Once per frame and half
+  a_cluster_once :
+  assert property (i_cluster_valid && cluster_seen_r[i_cluster_top] |-> frame_after(
+      i_cluster_frame, cluster_last_r[i_cluster_top]
+  ));
+
+  a_single_once :
+  assert property (i_single_valid && single_seen_r[i_single_top] |-> frame_after(
+      i_single_frame, single_last_r[i_single_top]
+  ));
+
+  a_pair_once :
+  assert property (i_pair_valid && pair_seen_r |-> frame_after(i_pair_frame, pair_last_r));
+
+  a_mc_once :
+  assert property (i_mc_valid && mc_seen_r |-> frame_after(i_mc_frame, mc_last_r));
+
+  // Releases move forward
+  a_release_order :
+  assert property (i_rel_valid && released_r |-> !rel_lag[FRAME_W-1] && (rel_lag != '0));
+
   // Requests come at most every other cycle
   a_read_spacing :
   assert property (i_read_valid |=> !i_read_valid);
@@ -224,8 +455,16 @@ module tct_readout_gather
   assert property (i_cluster_valid |->
       ((i_cluster_rec_valid & (i_cluster_rec_valid + 1'b1)) == '0));
 
-  a_cluster_known :
-  assert property (!$isunknown({i_cluster_valid, i_single_valid, i_read_valid}));
+  a_pair_known :
+  assert property (i_pair_valid |-> !$isunknown(i_pair_fire));
+
+  a_mc_known :
+  assert property (i_mc_valid |-> !$isunknown({i_mult_fire, i_calib_fire}));
+
+  a_inputs_known :
+  assert property (!$isunknown(
+      {i_cluster_valid, i_single_valid, i_pair_valid, i_mc_valid, i_read_valid}
+  ));
 `endif
 
 endmodule

@@ -3,17 +3,23 @@ package tct_readout_pkg;
 
   import tct_pkg::*;
 
-  // Record ring banks
-  localparam int RING_BANKS = 16;
-  localparam int BANK_W = $clog2(RING_BANKS);
-  localparam int RING_ADDR_W = $clog2(RING_WORDS);
-  localparam int BANK_DEPTH = RING_WORDS / RING_BANKS;
-  localparam int BANK_ROW_W = RING_ADDR_W - BANK_W;
+  // Record ring rows, read a group of words at a time
+  localparam int GROUP_WORDS = 4;
+  localparam int ROW_GROUPS = ROW_WORDS / GROUP_WORDS;
+  localparam int GROUP_W = GROUP_WORDS * RECORD_W;
+  localparam int WORD_INDEX_W = $clog2(ROW_WORDS);
+  localparam int GROUP_INDEX_W = (ROW_GROUPS > 1) ? $clog2(ROW_GROUPS) : 1;
+  localparam int GROUP_OFFSET_W = $clog2(GROUP_WORDS);
+  localparam int ROW_COUNT_W = $clog2(ROW_WORDS + 1);
+  typedef logic [GROUP_WORDS-1:0][RECORD_W-1:0] group_t;
 
-  // Words of one frame, in ring order
-  localparam int FRAME_WORDS = 2 * MAX_CLUSTERS + 2 * NUM_SINGLES;
-  localparam int FRAME_COUNT_W = $clog2(FRAME_WORDS + 1);
-  localparam int SINGLE_BASE = 2 * MAX_CLUSTERS;
+  // Slots of one frame, in ring order
+  localparam int HALF_WORDS = 2 * MAX_CLUSTERS;
+  localparam int SINGLE_BASE = 2 * HALF_WORDS;
+  localparam int PAIR_BASE = SINGLE_BASE + 2 * NUM_SINGLES;
+  localparam int MULT_SLOT = PAIR_BASE + NUM_PAIRS;
+  localparam int CALIB_SLOT = MULT_SLOT + 1;
+  localparam int FRAME_WORDS = CALIB_SLOT + 1;
 
   // Gather slots, indexed by frame number
   localparam int GATHER_SLOTS = 32;
@@ -28,17 +34,6 @@ package tct_readout_pkg;
   localparam int WINDOW_FRAMES_W = WINDOW_W + 1;
   localparam int EXPIRE_LAG = INDEX_FRAMES + MAX_WINDOW;
 
-  // Word positions count every word written since reset. The width covers every position that an
-  // accept can still hold before it expires, at up to 32 words a frame, so the distance from the
-  // writer never wraps.
-  localparam int POS_SPAN = (EXPIRE_LAG + 2 * MAX_WINDOW + 2) * 32;
-  localparam int POS_W = ($clog2(
-      POS_SPAN
-  ) + 1 > RING_ADDR_W + 2) ? $clog2(
-      POS_SPAN
-  ) + 1 : RING_ADDR_W + 2;
-  typedef logic [POS_W-1:0] pos_t;
-
   // Accept queue
   localparam int L1A_COUNT_W = $clog2(L1A_DEPTH + 1);
   localparam int BUSY_LEVEL = (L1A_DEPTH > 4) ? L1A_DEPTH - 4 : 1;
@@ -49,17 +44,10 @@ package tct_readout_pkg;
   localparam int MASK_BITS = MASK_WORDS * MASK_LINKS_PER_WORD * CH_PER_LINK;
   localparam int MASK_WORD_BITS = MASK_LINKS_PER_WORD * CH_PER_LINK;
 
-  // Frame index entry
+  // Frame index entry, also the span of one frame in the ring
   typedef struct packed {
-    frame_t                   frame;
-    pos_t                     start;
-    logic [FRAME_COUNT_W-1:0] count;
+    frame_t                 frame;
+    logic [ROW_COUNT_W-1:0] count;
   } index_entry_t;
-
-  // Records of one frame, read back from the ring
-  typedef struct packed {
-    pos_t                     start;
-    logic [FRAME_COUNT_W-1:0] count;
-  } frame_span_t;
 
 endpackage

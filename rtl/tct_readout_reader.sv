@@ -6,6 +6,7 @@ module tct_readout_reader
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_phase,
 
     // Accept queue head
     input  logic   i_head_valid,
@@ -18,21 +19,22 @@ module tct_readout_reader
     // Writer position
     input logic   i_written_valid,
     input frame_t i_written_frame,
-    input pos_t   i_write_pos,
+    input logic   i_first_valid,
+    input frame_t i_first_frame,
 
     // Active window
     input logic [    WINDOW_W-1:0] i_before,
     input logic [    WINDOW_W-1:0] i_after,
     input logic [WORD_LIMIT_W-1:0] i_word_limit,
 
-    // Ring reads
-    output logic                            o_word_re,
-    output logic         [ RING_ADDR_W-1:0] o_word_addr,
-    input  record_t                         i_word,
-    output logic                            o_index_re,
-    output logic         [INDEX_ADDR_W-1:0] o_index_addr,
-    input  index_entry_t                    i_index_entry,
-    input  logic                            i_index_written,
+    // Ring reads, in phase 1
+    output logic                             o_group_re,
+    output logic         [ INDEX_ADDR_W-1:0] o_group_row,
+    output logic         [GROUP_INDEX_W-1:0] o_group_index,
+    input  group_t                           i_group,
+    output logic                             o_index_re,
+    output logic         [ INDEX_ADDR_W-1:0] o_index_addr,
+    input  index_entry_t [              1:0] i_index_entry,
 
     // Event stream
     output logic        o_axis_tvalid,
@@ -49,7 +51,7 @@ module tct_readout_reader
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SPAN_DEPTH = 8;
   localparam int SPAN_COUNT_W = $clog2(SPAN_DEPTH + 1);
-  localparam int SPAN_W = $bits(frame_span_t);
+  localparam int SPAN_W = $bits(index_entry_t);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -88,29 +90,42 @@ module tct_readout_reader
   frame_t                             scan_frame_r;
   logic         [WINDOW_FRAMES_W-1:0] scan_left_r;
   logic                               scan_issue;
+  logic                               scan_pair;
   logic                               scan1_valid_r;
+  logic                               scan1_pair_r;
   frame_t                             scan1_frame_r;
   logic                               scan2_valid_r;
+  logic                               scan2_pair_r;
   frame_t                             scan2_frame_r;
-  index_entry_t                       scan2_entry_r;
-  logic                               scan2_written_r;
-  logic                               scan2_available;
+  index_entry_t [                1:0] scan2_entry_r;
+  logic                               scan3_valid_r;
+  frame_t                             scan3_frame_r;
+  index_entry_t                       scan3_entry_r;
+  logic                               check_valid;
+  frame_t                             check_frame;
+  index_entry_t                       check_entry;
+  frame_t                             check_first_lag;
+  logic                               check_available;
   logic                               span_push;
-  frame_span_t                        span_push_data;
+  index_entry_t                       span_push_data;
   logic                               span_push_ready;
   logic                               span_pop_valid;
   logic                               span_pop;
   logic         [         SPAN_W-1:0] span_pop_bits;
-  frame_span_t                        span_pop_data;
+  index_entry_t                       span_pop_data;
   logic         [   SPAN_COUNT_W-1:0] span_count;
   logic                               span_space;
   logic                               scan_done;
 
   // Word reads
   logic                               current_valid_r;
-  pos_t                               current_pos_r;
-  logic         [  FRAME_COUNT_W-1:0] current_left_r;
-  pos_t                               distance;
+  frame_t                             current_frame_r;
+  logic         [   WORD_INDEX_W-1:0] current_word_r;
+  logic         [    ROW_COUNT_W-1:0] current_left_r;
+  logic                               group_loaded_r;
+  frame_t                             distance;
+  logic                               row_intact;
+  logic                               fetch;
   logic                               intact;
   logic                               limit_hit;
   logic                               word_step;
@@ -129,10 +144,13 @@ module tct_readout_reader
   item_e                              stage1_kind_r;
   record_t                            stage1_word_r;
   logic         [   MASK_INDEX_W-1:0] stage1_mask_index_r;
+  logic         [ GROUP_OFFSET_W-1:0] stage1_offset_r;
   logic                               stage2_valid_r;
   item_e                              stage2_kind_r;
   record_t                            stage2_word_r;
   logic         [   MASK_INDEX_W-1:0] stage2_mask_index_r;
+  logic         [ GROUP_OFFSET_W-1:0] stage2_offset_r;
+  record_t                            ring_word;
   record_t                            mask_word;
   record_t                            out_word;
   logic                               out_push_ready;
@@ -142,7 +160,8 @@ module tct_readout_reader
 
   // Room for every item in flight
   assign out_space = (int'(out_count) + int'(stage1_valid_r) + int'(stage2_valid_r)) < OUT_DEPTH;
-  assign span_space = (int'(span_count) + int'(scan1_valid_r) + int'(scan2_valid_r)) < SPAN_DEPTH;
+  assign span_space = (int'(span_count) + 2 * int'(scan1_valid_r) + 2 * int'(scan2_valid_r) +
+      int'(scan3_valid_r) + 2) <= SPAN_DEPTH;
 
   // Start an event once the head's window is written or gone
   assign start = (state_r == ST_IDLE) && i_head_valid && i_head_ready && out_space;
@@ -153,8 +172,11 @@ module tct_readout_reader
   assign expire_now = i_written_valid && !event_lag[FRAME_W-1] &&
       (event_lag >= FRAME_W'(EXPIRE_LAG));
 
-  // Scan the index one frame a cycle
-  assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && !event_expired_r && span_space;
+  // Scan the index two frames at a time, in the reader's phase. The index is banked by frame
+  // parity, so one read returns a frame and the next one.
+  assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && !event_expired_r &&
+      span_space && i_phase;
+  assign scan_pair = scan_left_r != WINDOW_FRAMES_W'(1);
   assign o_index_re = scan_issue;
   assign o_index_addr = scan_frame_r[INDEX_ADDR_W-1:0];
 
@@ -162,28 +184,42 @@ module tct_readout_reader
     if (!i_rst_n) begin
       scan1_valid_r <= 1'b0;
       scan2_valid_r <= 1'b0;
+      scan3_valid_r <= 1'b0;
     end else begin
       scan1_valid_r <= scan_issue;
       scan2_valid_r <= scan1_valid_r;
+      scan3_valid_r <= scan2_valid_r && scan2_pair_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (scan_issue) begin
       scan1_frame_r <= scan_frame_r;
+      scan1_pair_r  <= scan_pair;
     end
     if (scan1_valid_r) begin
-      scan2_frame_r   <= scan1_frame_r;
-      scan2_entry_r   <= i_index_entry;
-      scan2_written_r <= i_index_written;
+      scan2_frame_r <= scan1_frame_r;
+      scan2_pair_r  <= scan1_pair_r;
+      scan2_entry_r <= i_index_entry;
+    end
+    if (scan2_valid_r) begin
+      scan3_frame_r <= scan2_frame_r + 1'b1;
+      scan3_entry_r <= scan2_entry_r[1];
     end
   end
 
-  // A frame is available when its entry was written since reset and still holds its tag
-  assign scan2_available = scan2_written_r && (scan2_entry_r.frame == scan2_frame_r) &&
-      !event_expired_r;
-  assign span_push = scan2_valid_r && scan2_available && (scan2_entry_r.count != '0);
-  assign span_push_data = '{start: scan2_entry_r.start, count: scan2_entry_r.count};
+  // Check the first frame of a read, then the second in the next cycle
+  assign check_valid = scan2_valid_r || scan3_valid_r;
+  assign check_frame = scan2_valid_r ? scan2_frame_r : scan3_frame_r;
+  assign check_entry = scan2_valid_r ? scan2_entry_r[0] : scan3_entry_r;
+
+  // A frame is available when it is at or after the first frame written since reset and its entry
+  // still holds its tag. Entries of frames before that one can hold any tag.
+  assign check_first_lag = check_frame - i_first_frame;
+  assign check_available = i_first_valid && !check_first_lag[FRAME_W-1] &&
+      (check_entry.frame == check_frame) && !event_expired_r;
+  assign span_push = check_valid && check_available && (check_entry.count != '0);
+  assign span_push_data = check_entry;
 
   tct_fifo #(
       .DEPTH(SPAN_DEPTH),
@@ -201,20 +237,26 @@ module tct_readout_reader
   );
 
   assign span_pop_data = span_pop_bits;
-  assign scan_done = (scan_left_r == '0) && !scan1_valid_r && !scan2_valid_r;
+  assign scan_done = (scan_left_r == '0) && !scan1_valid_r && !scan2_valid_r && !scan3_valid_r;
 
-  // Check every word against the writer as it is read
-  assign distance = i_write_pos - current_pos_r;
-  assign intact = !event_expired_r && (distance != '0) && (distance <= pos_t'(RING_WORDS));
+  // Check every group against the writer as it is read. A row stays intact until the writer
+  // reaches the next frame of the same row.
+  assign distance = i_written_frame - current_frame_r;
+  assign row_intact = !distance[FRAME_W-1] && (distance < FRAME_W'(INDEX_FRAMES));
   assign limit_hit = records_r == event_limit_r;
-  assign word_step = (state_r == ST_BODY) && current_valid_r && (limit_hit || out_space);
+  assign word_step = (state_r == ST_BODY) && current_valid_r &&
+      (limit_hit || (out_space && (group_loaded_r || i_phase)));
+  assign fetch = word_step && !limit_hit && !group_loaded_r;
+  assign intact = !event_expired_r && (group_loaded_r || row_intact);
   assign word_read = word_step && !limit_hit && intact;
-  assign current_done = word_step && (limit_hit || (current_left_r == FRAME_COUNT_W'(1)));
+  assign current_done = word_step && (limit_hit || !intact || (current_left_r == ROW_COUNT_W'(1)));
   assign span_pop = span_pop_valid && (!current_valid_r || current_done);
-  assign body_done = scan_done && (span_count == '0) && !current_valid_r;
+  // Move on to the masks with the last record, which reaches the mask before the first mask word
+  assign body_done = scan_done && (span_count == '0) && (!current_valid_r || current_done);
 
-  assign o_word_re = word_read;
-  assign o_word_addr = current_pos_r[RING_ADDR_W-1:0];
+  assign o_group_re = fetch && intact;
+  assign o_group_row = current_frame_r[INDEX_ADDR_W-1:0];
+  assign o_group_index = GROUP_INDEX_W'(current_word_r >> GROUP_OFFSET_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,12 +268,24 @@ module tct_readout_reader
     end
   end
 
+  // A group stays loaded until its last word is taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_loaded_r <= 1'b0;
+    end else if (span_pop) begin
+      group_loaded_r <= 1'b0;
+    end else if (word_read) begin
+      group_loaded_r <= current_word_r[GROUP_OFFSET_W-1:0] != GROUP_OFFSET_W'(GROUP_WORDS - 1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (span_pop) begin
-      current_pos_r  <= span_pop_data.start;
-      current_left_r <= span_pop_data.count;
+      current_frame_r <= span_pop_data.frame;
+      current_word_r  <= '0;
+      current_left_r  <= span_pop_data.count;
     end else if (word_step) begin
-      current_pos_r  <= current_pos_r + 1'b1;
+      current_word_r <= current_word_r + 1'b1;
       current_left_r <= current_left_r - 1'b1;
     end
   end
@@ -312,7 +366,7 @@ module tct_readout_reader
         records_r <= '0;
       end else begin
         event_expired_r <= event_expired_r || expire_now;
-        if ((scan2_valid_r && !scan2_available) || (word_step && !limit_hit && !intact) ||
+        if ((check_valid && !check_available) || (word_step && !limit_hit && !intact) ||
             (event_expired_r && (scan_left_r != '0))) begin
           event_lost_r <= 1'b1;
         end
@@ -329,7 +383,7 @@ module tct_readout_reader
         scan_left_r <= i_head_expired ? '0 :
             WINDOW_FRAMES_W'(i_before) + WINDOW_FRAMES_W'(i_after) + 1'b1;
       end else if (scan_issue) begin
-        scan_left_r <= scan_left_r - 1'b1;
+        scan_left_r <= scan_left_r - (scan_pair ? WINDOW_FRAMES_W'(2) : WINDOW_FRAMES_W'(1));
       end else if (event_expired_r) begin
         scan_left_r <= '0;
       end
@@ -353,7 +407,7 @@ module tct_readout_reader
       scan_frame_r <= i_head_frame - FRAME_W'(i_before);
     end else begin
       if (scan_issue) begin
-        scan_frame_r <= scan_frame_r + 1'b1;
+        scan_frame_r <= scan_frame_r + FRAME_W'(2);
       end
     end
   end
@@ -374,13 +428,17 @@ module tct_readout_reader
       stage1_kind_r <= item_kind;
       stage1_word_r <= item_word;
       stage1_mask_index_r <= mask_index_r;
+      stage1_offset_r <= current_word_r[GROUP_OFFSET_W-1:0];
     end
     if (stage1_valid_r) begin
       stage2_kind_r <= stage1_kind_r;
       stage2_word_r <= stage1_word_r;
       stage2_mask_index_r <= stage1_mask_index_r;
+      stage2_offset_r <= stage1_offset_r;
     end
   end
+
+  assign ring_word = i_group[stage2_offset_r];
 
   // Channel mask of the cluster records sent
   tct_readout_mask u_mask (
@@ -388,16 +446,16 @@ module tct_readout_reader
       .i_rst_n(i_rst_n),
       .i_clear(stage2_valid_r && (stage2_kind_r == ITEM_HEADER)),
       .i_cluster_valid(stage2_valid_r && (stage2_kind_r == ITEM_RECORD) &&
-                       (i_word[63:55] == TYPE_CLUSTER)),
-      .i_yfield(i_word[41:38]),
-      .i_xfield(i_word[37:32]),
+                       (ring_word[63:55] == TYPE_CLUSTER)),
+      .i_yfield(ring_word[41:38]),
+      .i_xfield(ring_word[37:32]),
       .i_word_index(stage2_mask_index_r),
       .o_word(mask_word)
   );
 
   always_comb begin
     unique case (stage2_kind_r)
-      ITEM_RECORD: out_word = i_word;
+      ITEM_RECORD: out_word = ring_word;
       ITEM_MASK: out_word = mask_word;
       default: out_word = stage2_word_r;
     endcase
@@ -449,10 +507,20 @@ module tct_readout_reader
   a_span_room :
   assert property (span_push |-> span_push_ready);
 
-  // No word is read once the writer has passed it
-  a_word_intact :
-  assert property (word_read |-> (i_write_pos - current_pos_r) <= pos_t'(RING_WORDS) &&
-      (i_write_pos != current_pos_r));
+  // The two frames of a read are checked in turn, never together
+  a_check_one :
+  assert property (!(scan2_valid_r && scan3_valid_r));
+
+  // No group is read once the writer has reached its row again
+  a_group_intact :
+  assert property (o_group_re |-> !distance[FRAME_W-1] && (distance < FRAME_W'(INDEX_FRAMES)));
+
+  a_group_phase :
+  assert property (o_group_re |-> i_phase);
+
+  // A group is fetched at its first word, so no word is taken from a group that was not read
+  a_group_start :
+  assert property (o_group_re |-> current_word_r[GROUP_OFFSET_W-1:0] == '0);
 
   a_word_in_frame :
   assert property (word_step |-> current_left_r != '0);
@@ -467,8 +535,10 @@ module tct_readout_reader
   logic   record_seen_r;
 
   assign window_first = event_frame_r - FRAME_W'(event_before_r);
-  assign record_has_frame = (i_word[63:55] == TYPE_CLUSTER) || (i_word[63:55] == TYPE_SINGLE);
-  assign record_frame = (i_word[63:55] == TYPE_CLUSTER) ? i_word[29:14] : i_word[15:0];
+  assign record_has_frame = (ring_word[63:55] == TYPE_CLUSTER) ||
+      (ring_word[63:55] == TYPE_SINGLE) || (ring_word[63:55] == TYPE_PAIR) ||
+      (ring_word[63:55] == TYPE_MULT) || (ring_word[63:55] == TYPE_CALIB);
+  assign record_frame = (ring_word[63:55] == TYPE_CLUSTER) ? ring_word[29:14] : ring_word[15:0];
   assign record_offset = record_frame - window_first;
   assign record_step = record_frame - last_record_frame_r;
 

@@ -6,109 +6,132 @@ module tct_readout_ring
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_phase,
 
-    // Writer
-    input logic         [RING_BANKS-1:0]                 i_bank_we,
-    input logic         [RING_BANKS-1:0][BANK_ROW_W-1:0] i_bank_row,
-    input record_t      [RING_BANKS-1:0]                 i_bank_wdata,
-    input logic                                          i_index_we,
-    input index_entry_t                                  i_index_wdata,
+    // Row write, phase 0
+    input logic                            i_row_we,
+    input logic         [INDEX_ADDR_W-1:0] i_row,
+    input logic         [  ROW_GROUPS-1:0] i_group_we,
+    input group_t       [  ROW_GROUPS-1:0] i_row_wdata,
+    input index_entry_t                    i_index_wdata,
 
-    // Word read, data two cycles later
-    input  logic                      i_word_re,
-    input  logic    [RING_ADDR_W-1:0] i_word_addr,
-    output record_t                   o_word,
+    // Group read, phase 1, held from two cycles later until the next read
+    input  logic                       i_group_re,
+    input  logic   [ INDEX_ADDR_W-1:0] i_group_row,
+    input  logic   [GROUP_INDEX_W-1:0] i_group_index,
+    output group_t                     o_group,
 
-    // Index read, entry one cycle later
+    // Index read of a frame and the next, phase 1, entries one cycle later
     input  logic                            i_index_re,
     input  logic         [INDEX_ADDR_W-1:0] i_index_addr,
-    output index_entry_t                    o_index_entry,
-    output logic                            o_index_written
+    output index_entry_t [             1:0] o_index_entry
 );
 
-  localparam int INDEX_ENTRY_W = $bits(index_entry_t);
+  logic         [   ROW_GROUPS-1:0]                   group_en;
+  logic         [ INDEX_ADDR_W-1:0]                   group_addr;
+  group_t       [   ROW_GROUPS-1:0]                   group_rdata;
+  logic                                               group_read_r;
+  logic         [GROUP_INDEX_W-1:0]                   group_index_r;
+  group_t                                             group_r;
+  logic         [              1:0]                   bank_en;
+  logic         [              1:0][INDEX_ADDR_W-2:0] bank_addr;
+  index_entry_t [              1:0]                   bank_rdata;
+  logic         [ INDEX_ADDR_W-2:0]                   next_row;
+  logic                                               first_bank_r;
 
-  logic    [      BANK_W-1:0] read_bank;
-  logic    [  BANK_ROW_W-1:0] read_row;
-  logic    [      BANK_W-1:0] read_bank_r;
-  record_t [  RING_BANKS-1:0] bank_rdata;
-  record_t                    word_r;
-  logic    [INDEX_FRAMES-1:0] index_written_r;
-  logic                       index_written_read_r;
-  logic    [INDEX_ADDR_W-1:0] index_waddr;
+  // One memory per group of words, so a read wakes one of them
+  assign group_addr = i_row_we ? i_row : i_group_row;
 
-  assign read_bank = i_word_addr[BANK_W-1:0];
-  assign read_row  = i_word_addr[RING_ADDR_W-1:BANK_W];
+  for (genvar group = 0; group < ROW_GROUPS; group++) begin : g_group
+    assign group_en[group] = i_group_we[group] ||
+        (i_group_re && (i_group_index == GROUP_INDEX_W'(group)));
 
-  // Banks, written in parallel
-  for (genvar bank = 0; bank < RING_BANKS; bank++) begin : g_bank
-    tct_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(RECORD_W)
+    tct_ram_1p #(
+        .DEPTH(INDEX_FRAMES),
+        .WIDTH(GROUP_W)
+    ) u_group (
+        .i_clk  (i_clk),
+        .i_en   (group_en[group]),
+        .i_we   (i_row_we),
+        .i_addr (group_addr),
+        .i_wdata(i_row_wdata[group]),
+        .o_rdata(group_rdata[group])
+    );
+  end
+
+  // Take the group in the cycle after its read, before a write can change the output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_read_r <= 1'b0;
+    end else begin
+      group_read_r <= i_group_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_group_re) begin
+      group_index_r <= i_group_index;
+    end
+    if (group_read_r) begin
+      group_r <= group_rdata[group_index_r];
+    end
+  end
+
+  assign o_group  = group_r;
+
+  // Frame index, banked by frame parity so that a read returns two consecutive frames
+  assign next_row = i_index_addr[INDEX_ADDR_W-1:1] + 1'b1;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_index
+    assign bank_en[bank] = (i_row_we && (i_row[0] == 1'(bank))) || i_index_re;
+    // The odd bank holds frame f + 1 in the row of an even f, the even bank in the next row
+    assign bank_addr[bank] = i_row_we ? i_row[INDEX_ADDR_W-1:1] :
+        ((bank == 0) && i_index_addr[0]) ? next_row : i_index_addr[INDEX_ADDR_W-1:1];
+
+    tct_ram_1p #(
+        .DEPTH(INDEX_FRAMES / 2),
+        .WIDTH($bits(index_entry_t))
     ) u_bank (
         .i_clk  (i_clk),
-        .i_we   (i_bank_we[bank]),
-        .i_waddr(i_bank_row[bank]),
-        .i_wdata(i_bank_wdata[bank]),
-        .i_re   (i_word_re && (read_bank == BANK_W'(bank))),
-        .i_raddr(read_row),
+        .i_en   (bank_en[bank]),
+        .i_we   (i_row_we),
+        .i_addr (bank_addr[bank]),
+        .i_wdata(i_index_wdata),
         .o_rdata(bank_rdata[bank])
     );
   end
 
-  // Select the bank that was read
-  always_ff @(posedge i_clk) begin
-    if (i_word_re) begin
-      read_bank_r <= read_bank;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word_r <= bank_rdata[read_bank_r];
-  end
-
-  assign o_word = word_r;
-
-  // Frame index
-  assign index_waddr = i_index_wdata.frame[INDEX_ADDR_W-1:0];
-
-  tct_ram_1r1w #(
-      .DEPTH(INDEX_FRAMES),
-      .WIDTH(INDEX_ENTRY_W)
-  ) u_index (
-      .i_clk  (i_clk),
-      .i_we   (i_index_we),
-      .i_waddr(index_waddr),
-      .i_wdata(i_index_wdata),
-      .i_re   (i_index_re),
-      .i_raddr(i_index_addr),
-      .o_rdata(o_index_entry)
-  );
-
-  // Index entries written since reset. The RAM holds entries from before a reset, and a frame
-  // that the release skipped keeps such an entry, so its tag alone cannot tell it apart.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      index_written_r <= '0;
-    end else if (i_index_we) begin
-      index_written_r[index_waddr] <= 1'b1;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (i_index_re) begin
-      index_written_read_r <= index_written_r[i_index_addr];
+      first_bank_r <= i_index_addr[0];
     end
   end
 
-  assign o_index_written = index_written_read_r;
+  assign o_index_entry[0] = bank_rdata[first_bank_r];
+  assign o_index_entry[1] = bank_rdata[!first_bank_r];
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_write_known :
-  assert property (!$isunknown({i_bank_we, i_index_we, i_word_re, i_index_re}));
+  default disable iff (!i_rst_n); a_access_known :
+  assert property (!$isunknown({i_row_we, i_group_we, i_group_re, i_index_re}));
+
+  // The writer owns phase 0 and the reader phase 1, so no port sees both in one cycle
+  a_write_phase :
+  assert property (i_row_we |-> !i_phase);
+
+  a_group_read_phase :
+  assert property (i_group_re |-> i_phase);
+
+  a_index_read_phase :
+  assert property (i_index_re |-> i_phase);
+
+  a_groups_with_row :
+  assert property (i_group_we != '0 |-> i_row_we);
+
+  a_index_row :
+  assert property (i_row_we |-> i_row == i_index_wdata.frame[INDEX_ADDR_W-1:0]);
 `endif
 
 endmodule

@@ -3,35 +3,44 @@
 module tct_trig_out
   import tct_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_phase,
-    input  frame_t                   i_frame,
-    input  logic                     i_rel_valid,
-    input  frame_t                   i_rel_frame,
-    input  frame_t                   i_sync_frame,
-    input  logic                     i_synced,
-    input  logic   [    ALIGN_W-1:0] i_align_delay,
-    input  logic                     i_single_valid,
-    input  frame_t                   i_single_frame,
-    input  logic                     i_single_top,
-    input  logic   [NUM_SINGLES-1:0] i_single_fire,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_phase,
+    input  frame_t                        i_frame,
+    input  logic                          i_rel_valid,
+    input  frame_t                        i_rel_frame,
+    input  frame_t                        i_sync_frame,
+    input  logic                          i_synced,
+    input  logic        [    ALIGN_W-1:0] i_align_delay,
+    input  logic                          i_single_valid,
+    input  frame_t                        i_single_frame,
+    input  logic                          i_single_top,
+    input  logic        [NUM_SINGLES-1:0] i_single_fire,
+    input  logic                          i_pair_valid,
+    input  frame_t                        i_pair_frame,
+    input  logic        [  NUM_PAIRS-1:0] i_pair_fire,
+    input  logic                          i_mc_valid,
+    input  frame_t                        i_mc_frame,
+    input  logic                          i_mult_fire,
+    input  calib_fire_t                   i_calib_fire,
     // Every unit takes the whole configuration and reads only its own fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                     i_cfg,
+    input  cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     i_commit_pending,
-    input  frame_t                   i_commit_frame,
-    input  logic                     i_out_enable,
-    input  logic                     i_mon_snapshot,
-    input  logic                     i_mon_clear,
-    input  logic   [ APB_ADDR_W-1:0] i_mon_addr,
-    output logic                     o_trig_valid,
-    output logic   [  TRIG_BITS-1:0] o_trig_word,
-    output frame_t                   o_trig_frame,
-    output logic                     o_trig_late,
-    output logic                     o_late_event,
-    output logic   [ APB_DATA_W-1:0] o_mon_rdata
+    input  logic                          i_commit_pending,
+    input  frame_t                        i_commit_frame,
+    input  logic                          i_out_enable,
+    input  logic                          i_mon_snapshot,
+    input  logic                          i_mon_clear,
+    input  logic        [ APB_ADDR_W-1:0] i_mon_addr,
+    output logic                          o_trig_valid,
+    output logic        [  TRIG_BITS-1:0] o_trig_word,
+    output frame_t                        o_trig_frame,
+    output logic                          o_trig_late,
+    output logic                          o_late_event,
+    output logic                          o_source_valid,
+    output logic        [NUM_SOURCES-1:0] o_source,
+    output logic        [ APB_DATA_W-1:0] o_mon_rdata
 );
 
   // The gather window covers the word-ready delay plus the largest ALIGN_DELAY drop, whose
@@ -39,9 +48,11 @@ module tct_trig_out
   localparam int ACC_SPAN = ALIGN_DELAY_MAX - ALIGN_DELAY_MIN + WORD_READY_FRAMES + 2;
   localparam int ACC_W = $clog2(ACC_SPAN);
   localparam int ACC_FRAMES = 1 << ACC_W;
-  localparam int FIRE_W = 2 * NUM_SINGLES;
   localparam int RING_W = (TRIG_RING_FRAMES > 1) ? $clog2(TRIG_RING_FRAMES) : 1;
-  localparam int ENTRY_W = FRAME_W + TRIG_BITS;
+  localparam int TAG_W = FRAME_W - RING_W;
+  localparam int ENTRY_W = TAG_W + TRIG_BITS;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int SOURCE_SLOTS = 1 << SRC_W;
   localparam int LATE_MARGIN = WORD_READY_FRAMES + 1;
   localparam int NUM_SCALERS = 2 * TRIG_BITS + 2;
@@ -63,12 +74,19 @@ module tct_trig_out
   endfunction
 
   // Gather window
-  logic                         acc_released_r    [      ACC_FRAMES];
-  frame_t                       acc_tag_r         [      ACC_FRAMES];
-  logic      [      FIRE_W-1:0] acc_fire_r        [      ACC_FRAMES];
+  logic                         acc_released_r     [      ACC_FRAMES];
+  frame_t                       acc_tag_r          [      ACC_FRAMES];
+  logic      [ NUM_SOURCES-1:0] acc_fire_r         [      ACC_FRAMES];
   logic      [       ACC_W-1:0] rel_slot;
   logic      [       ACC_W-1:0] single_slot;
-  logic      [      FIRE_W-1:0] single_bits;
+  logic      [       ACC_W-1:0] pair_slot;
+  logic      [       ACC_W-1:0] mc_slot;
+  logic      [ NUM_SOURCES-1:0] single_bits;
+  logic      [ NUM_SOURCES-1:0] pair_bits;
+  logic      [ NUM_SOURCES-1:0] mc_bits;
+  logic                         single_match;
+  logic                         pair_match;
+  logic                         mc_match;
 
   // Finalize pointer
   logic                         started_r;
@@ -81,7 +99,7 @@ module tct_trig_out
   logic                         scheduled;
   logic                         next_released_r;
   frame_t                       next_tag_r;
-  logic      [      FIRE_W-1:0] next_fire_r;
+  logic      [ NUM_SOURCES-1:0] next_fire_r;
   logic                         exists;
 
   // Configuration
@@ -101,8 +119,8 @@ module tct_trig_out
   logic      [SOURCE_SLOTS-1:0] sources;
   logic      [   TRIG_BITS-1:0] mapped;
   logic      [   TRIG_BITS-1:0] scaled;
-  logic      [  PRESCALE_W-1:0] count_r           [       TRIG_BITS];
-  logic      [  PRESCALE_W-1:0] count_base        [       TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_r            [       TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_base         [       TRIG_BITS];
   logic                         late;
 
   // Finalized word
@@ -113,12 +131,26 @@ module tct_trig_out
   logic                         late_wait_r;
   logic                         late_go_r;
 
-  // Ring
+  // Ring, written in phase 1 and read in phase 0
+  logic                         fin_write;
+  logic                         queue_push;
+  logic                         queue_pop;
+  frame_t                       queue_frame_r      [     QUEUE_DEPTH];
+  logic      [   TRIG_BITS-1:0] queue_word_r       [     QUEUE_DEPTH];
+  logic      [ QUEUE_DEPTH-1:0] queue_valid_r;
+  logic      [     QUEUE_W-1:0] queue_head_r;
+  logic      [     QUEUE_W-1:0] queue_tail_r;
+  logic                         queue_hit;
+  logic      [   TRIG_BITS-1:0] queue_hit_word;
+  logic                         read_queued_r;
+  logic      [   TRIG_BITS-1:0] read_queued_word_r;
   logic                         ring_we;
+  frame_t                       ring_wframe;
+  logic      [   TRIG_BITS-1:0] ring_wword;
   logic                         ring_re;
   logic      [      RING_W-1:0] ring_raddr;
   logic      [     ENTRY_W-1:0] ring_rdata;
-  logic                         ring_written_r    [TRIG_RING_FRAMES];
+  logic                         ring_written_r     [TRIG_RING_FRAMES];
   logic      [   LATENCY_W-1:0] read_latency;
   logic      [   LATENCY_W-1:0] read_latency_prev;
   logic                         read_pending;
@@ -139,20 +171,40 @@ module tct_trig_out
   // Output
   logic                         out_valid_r;
   logic                         out_late_r;
+  logic                         source_valid_r;
+  logic      [ NUM_SOURCES-1:0] source_r;
 
   // Scalers
   logic      [ NUM_SCALERS-1:0] scaler_event;
-  logic      [   COUNTER_W-1:0] scaler_value      [     NUM_SCALERS];
+  logic      [   COUNTER_W-1:0] scaler_value       [     NUM_SCALERS];
   logic                         mon_hit;
   logic      [   COUNTER_W-1:0] mon_value;
   logic      [    SCALER_W-1:0] mon_index;
 
-  // Open a slot at each release
+  // Place every source at its index
   assign rel_slot = i_rel_frame[ACC_W-1:0];
   assign single_slot = i_single_frame[ACC_W-1:0];
-  assign single_bits = i_single_top ? FIRE_W'(i_single_fire)
-                                    : FIRE_W'({i_single_fire, NUM_SINGLES'(0)});
+  assign pair_slot = i_pair_frame[ACC_W-1:0];
+  assign mc_slot = i_mc_frame[ACC_W-1:0];
 
+  always_comb begin
+    single_bits = '0;
+    pair_bits   = '0;
+    mc_bits     = '0;
+    for (int inst = 0; inst < NUM_SINGLES; inst++) begin
+      single_bits[i_single_top?SRC_SINGLE_TOP+inst : SRC_SINGLE_BOTTOM+inst] = i_single_fire[inst];
+    end
+    for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+      pair_bits[SRC_PAIR+inst] = i_pair_fire[inst];
+    end
+    mc_bits[SRC_LED]    = i_calib_fire.led;
+    mc_bits[SRC_COSMIC] = i_calib_fire.cosmic;
+    mc_bits[SRC_HODO]   = i_calib_fire.hodo;
+    mc_bits[SRC_PULSER] = i_calib_fire.pulser;
+    mc_bits[SRC_MULT]   = i_mult_fire;
+  end
+
+  // Open a slot at each release
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int slot = 0; slot < ACC_FRAMES; slot++) begin
@@ -163,14 +215,32 @@ module tct_trig_out
     end
   end
 
-  // Gather the singles
+  // Gather the sources of each open frame
+  assign single_match = i_single_valid && (acc_tag_r[single_slot] == i_single_frame);
+  assign pair_match = i_pair_valid && (acc_tag_r[pair_slot] == i_pair_frame);
+  assign mc_match = i_mc_valid && (acc_tag_r[mc_slot] == i_mc_frame);
+
   always_ff @(posedge i_clk) begin
     if (i_rel_valid) begin
-      acc_tag_r[rel_slot]  <= i_rel_frame;
-      acc_fire_r[rel_slot] <= '0;
+      acc_tag_r[rel_slot] <= i_rel_frame;
     end
-    if (i_single_valid && (acc_tag_r[single_slot] == i_single_frame)) begin
-      acc_fire_r[single_slot] <= acc_fire_r[single_slot] | single_bits;
+    for (int slot = 0; slot < ACC_FRAMES; slot++) begin
+      logic [NUM_SOURCES-1:0] bits;
+      bits = '0;
+      if (single_match && (single_slot == ACC_W'(slot))) begin
+        bits = bits | single_bits;
+      end
+      if (pair_match && (pair_slot == ACC_W'(slot))) begin
+        bits = bits | pair_bits;
+      end
+      if (mc_match && (mc_slot == ACC_W'(slot))) begin
+        bits = bits | mc_bits;
+      end
+      if (i_rel_valid && (rel_slot == ACC_W'(slot))) begin
+        acc_fire_r[slot] <= '0;
+      end else if (bits != '0) begin
+        acc_fire_r[slot] <= acc_fire_r[slot] | bits;
+      end
     end
   end
 
@@ -258,11 +328,7 @@ module tct_trig_out
 
   // Map the sources, where sources 17 and up read 0
   always_comb begin
-    sources = '0;
-    for (int inst = 0; inst < NUM_SINGLES; inst++) begin
-      sources[SRC_SINGLE_TOP+inst]    = next_fire_r[inst];
-      sources[SRC_SINGLE_BOTTOM+inst] = next_fire_r[NUM_SINGLES+inst];
-    end
+    sources = SOURCE_SLOTS'(next_fire_r);
     for (int bit_index = 0; bit_index < TRIG_BITS; bit_index++) begin
       mapped[bit_index] = sources[map_use[bit_index]];
     end
@@ -318,8 +384,51 @@ module tct_trig_out
     end
   end
 
-  // Write on-time words into the ring
-  assign ring_we = fin_valid_r && !fin_late_r;
+  // Write on-time words in phase 1, because phase 0 reads. A word finalized in phase 0, which only
+  // happens while the finalize pointer catches up after a lowered ALIGN_DELAY, waits in a queue for
+  // a free phase 1, and a read looks it up there.
+  assign fin_write = fin_valid_r && !fin_late_r;
+  assign queue_push = fin_write && !i_phase;
+  assign queue_pop = queue_valid_r[queue_head_r] && i_phase && !fin_write;
+  assign ring_we = i_phase && (fin_write || queue_valid_r[queue_head_r]);
+  assign ring_wframe = fin_write ? fin_frame_r : queue_frame_r[queue_head_r];
+  assign ring_wword = fin_write ? fin_word_r : queue_word_r[queue_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_valid_r[queue_tail_r] <= 1'b1;
+        queue_tail_r <= queue_tail_r + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_valid_r[queue_head_r] <= 1'b0;
+        queue_head_r <= queue_head_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_frame_r[queue_tail_r] <= fin_frame_r;
+      queue_word_r[queue_tail_r]  <= fin_word_r;
+    end
+  end
+
+  // Find the frame being read among the queued words, and the one being queued now
+  always_comb begin
+    queue_hit = queue_push && (fin_frame_r == read_frame);
+    queue_hit_word = fin_word_r;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (queue_valid_r[entry] && (queue_frame_r[entry] == read_frame)) begin
+        queue_hit = 1'b1;
+        queue_hit_word = queue_word_r[entry];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,7 +436,7 @@ module tct_trig_out
         ring_written_r[slot] <= 1'b0;
       end
     end else if (ring_we) begin
-      ring_written_r[fin_frame_r[RING_W-1:0]] <= 1'b1;
+      ring_written_r[ring_wframe[RING_W-1:0]] <= 1'b1;
     end
   end
 
@@ -347,16 +456,15 @@ module tct_trig_out
   ));
   assign ring_raddr = read_frame[RING_W-1:0];
 
-  tct_ram_1r1w #(
+  tct_ram_1p #(
       .DEPTH(TRIG_RING_FRAMES),
       .WIDTH(ENTRY_W)
   ) u_ring (
       .i_clk  (i_clk),
+      .i_en   (ring_we || ring_re),
       .i_we   (ring_we),
-      .i_waddr(fin_frame_r[RING_W-1:0]),
-      .i_wdata({fin_frame_r, fin_word_r}),
-      .i_re   (ring_re),
-      .i_raddr(ring_raddr),
+      .i_addr (ring_we ? ring_wframe[RING_W-1:0] : ring_raddr),
+      .i_wdata({ring_wframe[FRAME_W-1:RING_W], ring_wword}),
       .o_rdata(ring_rdata)
   );
 
@@ -364,23 +472,28 @@ module tct_trig_out
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
       read_written_r <= 1'b0;
+      read_queued_r  <= 1'b0;
     end else begin
       read_pending_r <= ring_re;
       read_written_r <= ring_re && ring_written_r[ring_raddr];
+      read_queued_r  <= ring_re && queue_hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (ring_re) begin
       read_frame_r <= read_frame;
+      read_queued_word_r <= queue_hit_word;
     end
   end
 
   // Take a word finalized one cycle before its read from the finalize register, because the ring
   // returns the old entry for a read in its write cycle
   assign bypass_hit = fin_valid_r && !fin_late_r && (fin_frame_r == read_frame_r);
-  assign ring_hit = read_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] == read_frame_r);
-  assign ontime_load = read_pending_r && (bypass_hit || ring_hit) && (!sent_any_r || frame_after(
+  assign ring_hit = read_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] ==
+      read_frame_r[FRAME_W-1:RING_W]);
+  assign ontime_load = read_pending_r && (bypass_hit || read_queued_r || ring_hit) &&
+      (!sent_any_r || frame_after(
       read_frame_r, sent_last_r
   ));
 
@@ -409,15 +522,36 @@ module tct_trig_out
     if (late_go_r || (ontime_load && bypass_hit)) begin
       o_trig_word  <= fin_word_r;
       o_trig_frame <= fin_frame_r;
+    end else if (ontime_load && read_queued_r) begin
+      o_trig_word  <= read_queued_word_r;
+      o_trig_frame <= read_frame_r;
     end else if (ontime_load) begin
       o_trig_word  <= ring_rdata[TRIG_BITS-1:0];
       o_trig_frame <= read_frame_r;
     end
   end
 
-  // The word follows the enable of its own cycle
-  assign o_trig_valid = out_valid_r && i_out_enable;
-  assign o_trig_late  = out_late_r;
+  // Sources of every finalized frame, for the source scalers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_valid_r <= 1'b0;
+    end else begin
+      source_valid_r <= exists;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (exists) begin
+      source_r <= sources[NUM_SOURCES-1:0];
+    end
+  end
+
+  assign o_source_valid = source_valid_r && i_rst_n;
+  assign o_source = source_r;
+
+  // The word follows the enable of its own cycle, and a word registered before reset stays in
+  assign o_trig_valid = out_valid_r && i_out_enable && i_rst_n;
+  assign o_trig_late = out_late_r;
   assign o_late_event = o_trig_valid && out_late_r;
 
   // Scalers
@@ -467,7 +601,39 @@ module tct_trig_out
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_first_release_is_sync :
+  default disable iff (!i_rst_n);
+
+  // Last release jump, after which the frames whose F + 29 it passed over are never waited for
+  logic   jumped_r;
+  frame_t jump_from_r;
+  frame_t jump_to_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jumped_r <= 1'b0;
+    end else if (i_rel_valid && started_r && (i_rel_frame != rel_last_r + 1'b1)) begin
+      jumped_r    <= 1'b1;
+      jump_from_r <= rel_last_r;
+      jump_to_r   <= i_rel_frame;
+    end
+  end
+
+  // A source of frame F arrives no later than the release of F + 29. The state goes in as
+  // arguments, which are sampled.
+  function automatic logic in_time(input frame_t frame, input frame_t last, input logic jumped,
+                                   input frame_t from, input frame_t to);
+    frame_t deadline;
+    deadline = frame + FRAME_W'(WORD_READY_FRAMES - 1);
+    return frame_after(
+        deadline, last
+    ) || (jumped && frame_after(
+        deadline, from
+    ) && frame_after(
+        to, deadline
+    ));
+  endfunction
+
+  a_first_release_is_sync :
   assert property (i_rel_valid && !started_r |-> (i_rel_frame == i_sync_frame) && i_synced);
 
   a_release_phase :
@@ -481,9 +647,40 @@ module tct_trig_out
       && (acc_tag_r[single_slot] == i_single_frame));
 
   a_single_before_finalize :
-  assert property (i_single_valid |-> frame_after(
-      i_single_frame + FRAME_W'(WORD_READY_FRAMES - 1), rel_last_r
+  assert property (i_single_valid |-> in_time(
+      i_single_frame, rel_last_r, jumped_r, jump_from_r, jump_to_r
   ));
+
+  a_pair_slot_open :
+  assert property (i_pair_valid |-> acc_released_r[pair_slot]
+      && (acc_tag_r[pair_slot] == i_pair_frame));
+
+  a_pair_before_finalize :
+  assert property (i_pair_valid |-> in_time(
+      i_pair_frame, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  a_mc_slot_open :
+  assert property (i_mc_valid |-> acc_released_r[mc_slot] && (acc_tag_r[mc_slot] == i_mc_frame));
+
+  a_mc_before_finalize :
+  assert property (i_mc_valid |-> in_time(
+      i_mc_frame, rel_last_r, jumped_r, jump_from_r, jump_to_r
+  ));
+
+  a_inputs_known :
+  assert property (!$isunknown({i_single_valid, i_pair_valid, i_mc_valid}));
+
+  // The ring has one port, and the queue never fills
+  a_ring_one_access :
+  assert property (!(ring_we && ring_re));
+
+  a_queue_room :
+  assert property (queue_push |-> !queue_valid_r[queue_tail_r]);
+
+  // A frame is queued at most once, and an on-time read finds it in one place only
+  a_queue_one_source :
+  assert property (read_pending_r |-> !(read_queued_r && (bypass_hit || ring_hit)));
 
   a_released_frame_kept :
   assert property (i_rel_valid && acc_released_r[rel_slot] |-> frame_after(

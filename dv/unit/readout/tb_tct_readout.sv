@@ -10,13 +10,34 @@ module tb_tct_readout;
   localparam int LATENCY = 256;
   localparam int CLUSTER_DELAY = 9;
   localparam int SINGLE_DELAY = 12;
+  localparam int MC_DELAY = 3;
+  localparam int MAX_WINDOW = (1 << WINDOW_W) - 1;
+  localparam int FRAME_WORDS_FULL = 4 * MAX_CLUSTERS + 2 * NUM_SINGLES + NUM_PAIRS + 2;
+
+  // Pairs arrive in the cycle of the release of frame F + 29, the latest the readout takes
+  localparam int PAIR_DELAY = 2 * (WORD_READY_FRAMES - 1 - EVAL_OFFSET);
 
   typedef struct {
     frame_t                  frame;
     logic                    top;
     logic [MAX_CLUSTERS-1:0] valid;
     record_t                 records[MAX_CLUSTERS];
+    record_t                 positions[MAX_CLUSTERS];
   } cluster_in_t;
+
+  typedef struct {
+    frame_t               frame;
+    logic [NUM_PAIRS-1:0] fire;
+    record_t              records[NUM_PAIRS];
+  } pair_in_t;
+
+  typedef struct {
+    frame_t      frame;
+    logic        mult_fire;
+    record_t     mult;
+    calib_fire_t calib_fire;
+    record_t     calib;
+  } mc_in_t;
 
   typedef struct {
     frame_t                 frame;
@@ -49,6 +70,17 @@ module tb_tct_readout;
   logic cluster_top = 1'b0;
   logic [MAX_CLUSTERS-1:0] cluster_rec_valid = '0;
   record_t [MAX_CLUSTERS-1:0] cluster_rec = '0;
+  record_t [MAX_CLUSTERS-1:0] position_rec = '0;
+  logic pair_valid = 1'b0;
+  frame_t pair_frame = '0;
+  logic [NUM_PAIRS-1:0] pair_fire = '0;
+  record_t [NUM_PAIRS-1:0] pair_rec = '0;
+  logic mc_valid = 1'b0;
+  frame_t mc_frame = '0;
+  logic mult_fire = 1'b0;
+  record_t mult_rec = '0;
+  calib_fire_t calib_fire = '0;
+  record_t calib_rec = '0;
   logic single_valid = 1'b0;
   frame_t single_frame = '0;
   logic single_top = 1'b0;
@@ -80,6 +112,8 @@ module tb_tct_readout;
   frame_t sync_value = '0;
   cluster_in_t cluster_queue[longint];
   single_in_t single_queue[longint];
+  pair_in_t pair_queue[longint];
+  mc_in_t mc_queue[longint];
   frame_data pending_frames[frame_t];
   frame_data written[frame_t];
   logic released[frame_t];
@@ -107,6 +141,12 @@ module tb_tct_readout;
   int lost_events = 0;
   record_t stream[$];
   logic stall_previous = 1'b0;
+  logic measuring = 1'b0;
+  logic in_body = 1'b0;
+  int body_beats = 0;
+  int body_gaps = 0;
+  int start_gaps = 0;
+  longint last_event_cycle = 0;
   logic [64:0] stall_word = '0;
 
   always #1 clk = ~clk;
@@ -124,11 +164,22 @@ module tb_tct_readout;
       .i_cluster_top      (cluster_top),
       .i_cluster_rec_valid(cluster_rec_valid),
       .i_cluster_rec      (cluster_rec),
+      .i_position_rec     (position_rec),
       .i_single_valid     (single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (single_top),
       .i_single_fire      (single_fire),
       .i_single_rec       (single_rec),
+      .i_pair_valid       (pair_valid),
+      .i_pair_frame       (pair_frame),
+      .i_pair_fire        (pair_fire),
+      .i_pair_rec         (pair_rec),
+      .i_mc_valid         (mc_valid),
+      .i_mc_frame         (mc_frame),
+      .i_mult_fire        (mult_fire),
+      .i_mult_rec         (mult_rec),
+      .i_calib_fire       (calib_fire),
+      .i_calib_rec        (calib_rec),
       .i_l1a_valid        (l1a_valid),
       .i_l1a_frame        (l1a_frame),
       .o_busy             (busy),
@@ -205,7 +256,11 @@ module tb_tct_readout;
             1'($urandom()),
             1'($urandom())
         );
-        if (clusters.valid[slot]) data.words.push_back(clusters.records[slot]);
+        clusters.positions[slot] = {9'h0D8, 55'({$urandom(), $urandom()})};
+        if (clusters.valid[slot]) begin
+          data.words.push_back(clusters.records[slot]);
+          data.words.push_back(clusters.positions[slot]);
+        end
       end
       cluster_queue[cycle+CLUSTER_DELAY+half] = clusters;
     end
@@ -220,13 +275,36 @@ module tb_tct_readout;
       single_queue[cycle+SINGLE_DELAY+half] = singles;
     end
 
-    // Ring order: top clusters, bottom clusters, then each instance top and bottom
+    // Ring order: each half with a position after every cluster, then each singles instance top
+    // and bottom
     for (int i = 0; i < NUM_SINGLES; i++) begin
       for (int half = 0; half < 2; half++) begin
         single_in_t singles;
         singles = single_queue[cycle+SINGLE_DELAY+half];
         if (singles.fire[i]) data.words.push_back(singles.records[i]);
       end
+    end
+
+    // Pair instances, then multiplicity and calibration
+    begin
+      pair_in_t pairs;
+      mc_in_t   mc;
+      pairs.frame = frame;
+      for (int i = 0; i < NUM_PAIRS; i++) begin
+        pairs.fire[i] = heavy || ($urandom_range(99, 0) < records_percent / 2);
+        pairs.records[i] = {9'h0D4, 3'(i), 36'({$urandom(), $urandom()}), frame};
+        if (pairs.fire[i]) data.words.push_back(pairs.records[i]);
+      end
+      pair_queue[cycle+PAIR_DELAY] = pairs;
+      mc.frame = frame;
+      mc.mult_fire = heavy || ($urandom_range(99, 0) < records_percent / 2);
+      mc.mult = {9'h0D6, 39'({$urandom(), $urandom()}), frame};
+      mc.calib_fire = heavy ? 4'($urandom_range(15, 1)) :
+          (($urandom_range(99, 0) < records_percent / 2) ? 4'($urandom_range(15, 1)) : 4'd0);
+      mc.calib = {9'h0D5, 39'({$urandom(), $urandom()}), frame};
+      if (mc.mult_fire) data.words.push_back(mc.mult);
+      if (mc.calib_fire != '0) data.words.push_back(mc.calib);
+      mc_queue[cycle+MC_DELAY] = mc;
     end
     pending_frames[frame] = data;
   endfunction
@@ -285,6 +363,7 @@ module tb_tct_readout;
     end
     wanted = expected_event();
     events_seen++;
+    last_event_cycle = cycle;
     count_events++;
     drop_since_event = 1'b0;
     if (words.size() < 2 + MASK_WORDS) begin
@@ -457,6 +536,7 @@ module tb_tct_readout;
       cluster_top = cluster_queue[cycle].top;
       cluster_rec_valid = cluster_queue[cycle].valid;
       foreach (cluster_rec[i]) cluster_rec[i] = cluster_queue[cycle].records[i];
+      foreach (position_rec[i]) position_rec[i] = cluster_queue[cycle].positions[i];
       cluster_queue.delete(cycle);
     end
     single_valid = 1'b0;
@@ -467,6 +547,24 @@ module tb_tct_readout;
       single_fire  = single_queue[cycle].fire;
       foreach (single_rec[i]) single_rec[i] = single_queue[cycle].records[i];
       single_queue.delete(cycle);
+    end
+    pair_valid = 1'b0;
+    if (pair_queue.exists(cycle)) begin
+      pair_valid = rst_n;
+      pair_frame = pair_queue[cycle].frame;
+      pair_fire  = pair_queue[cycle].fire;
+      foreach (pair_rec[i]) pair_rec[i] = pair_queue[cycle].records[i];
+      pair_queue.delete(cycle);
+    end
+    mc_valid = 1'b0;
+    if (mc_queue.exists(cycle)) begin
+      mc_valid   = rst_n;
+      mc_frame   = mc_queue[cycle].frame;
+      mult_fire  = mc_queue[cycle].mult_fire;
+      mult_rec   = mc_queue[cycle].mult;
+      calib_fire = mc_queue[cycle].calib_fire;
+      calib_rec  = mc_queue[cycle].calib;
+      mc_queue.delete(cycle);
     end
 
     // L1 accepts, dropped when the model queue is full
@@ -500,6 +598,16 @@ module tb_tct_readout;
       end
       stall_previous = axis_tvalid && !axis_tready;
       stall_word = {axis_tlast, axis_tdata};
+      if (measuring) begin
+        if (axis_tvalid && axis_tready) begin
+          body_beats++;
+          in_body = !axis_tlast;
+        end else if (in_body && stream.size() > 1) begin
+          body_gaps++;
+        end else if (in_body) begin
+          start_gaps++;
+        end
+      end
       if (axis_tvalid && axis_tready) begin
         stream.push_back(axis_tdata);
         if (axis_tlast) begin
@@ -528,6 +636,8 @@ module tb_tct_readout;
     commit_request = 1'b0;
     cluster_queue.delete();
     single_queue.delete();
+    pair_queue.delete();
+    mc_queue.delete();
     pending_frames.delete();
     written.delete();
     released.delete();
@@ -695,6 +805,58 @@ module tb_tct_readout;
     report("long stall");
   endtask
 
+  // Full frames in every row and the stream always ready: from its first record on, an event
+  // leaves one word a cycle
+  task automatic test_full_rate();
+    ready_percent = 100;
+    heavy = 1'b1;
+    drain(20000);
+    run_frames(LATENCY);
+    body_beats = 0;
+    body_gaps  = 0;
+    start_gaps = 0;
+    measuring  = 1'b1;
+    for (int k = 0; k < 12; k++) begin
+      accept(frame_t'(counter - LATENCY + 10 * k), EXACT);
+    end
+    drain(20000);
+    measuring = 1'b0;
+    in_body = 1'b0;
+    heavy = 1'b0;
+    $display("full rate: %0d words in events, %0d empty cycles after a header, %0d after a record",
+             body_beats, start_gaps, body_gaps);
+    check(body_beats > 12 * 5 * FRAME_WORDS_FULL && body_gaps == 0, $sformatf(
+          "full rate: %0d words, %0d empty cycles after the first record", body_beats, body_gaps));
+    report("full rate");
+  endtask
+
+  // The widest window over frames without records: the index is scanned at one frame a cycle, so
+  // an event takes at most two cycles a word plus one a window frame plus 16
+  task automatic test_wide_window();
+    int percent;
+    longint start;
+    int limit;
+    percent = records_percent;
+    records_percent = 0;
+    ready_percent = 100;
+    commit(MAX_WINDOW, MAX_WINDOW, 4095);
+    run_frames(200);
+    for (int k = 0; k < 4; k++) begin
+      drain(20000);
+      start = cycle;
+      accept(frame_t'(counter - LATENCY - 20 * k), EXACT);
+      drain(20000);
+      limit = 2 * (MASK_WORDS + 2) + 2 * MAX_WINDOW + 1 + 16;
+      $display("wide window: event done %0d cycles after its accept, bound %0d",
+               last_event_cycle - start, limit);
+      check(last_event_cycle - start <= limit, $sformatf(
+            "wide window: event took %0d cycles, bound %0d", last_event_cycle - start, limit));
+    end
+    records_percent = percent;
+    commit(2, 2, 4095);
+    report("wide window");
+  endtask
+
   // Reset in mid-event, an accept in the first cycle after it, stale ring data never sent
   task automatic test_reset();
     frame_t start;
@@ -726,6 +888,8 @@ module tb_tct_readout;
     test_events();
     test_word_limit();
     test_queue_full();
+    test_full_rate();
+    test_wide_window();
     test_long_stall();
     test_reset();
 

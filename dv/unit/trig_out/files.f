@@ -1,5 +1,6 @@
 -F ../../../rtl/sim_models.f
 ../../../rtl/tct_pkg.sv
+../../../rtl/tct_ram_1p.sv
 ../../../rtl/tct_ram_1r1w.sv
 ../../../rtl/tct_trig_scaler.sv
 ../../../rtl/tct_trig_out.sv

@@ -7,12 +7,27 @@ module tb_tct_trig_out;
   localparam int MAX_REPORTS = 30;
   localparam int RESET_CYCLES = 4;
   localparam int QUIET_FRAMES = 8;
+  localparam int MC_DELAY = 5;
+
+  // Pairs arrive in the cycle of the release of frame F + 29, the latest that trig_out takes
+  localparam int PAIR_DELAY = 2 * (WORD_READY_FRAMES - 1 - EVAL_OFFSET);
 
   typedef struct {
     frame_t                 frame;
     logic                   top;
     logic [NUM_SINGLES-1:0] fire;
   } single_in_t;
+
+  typedef struct {
+    frame_t               frame;
+    logic [NUM_PAIRS-1:0] fire;
+  } pair_in_t;
+
+  typedef struct {
+    frame_t      frame;
+    logic        mult_fire;
+    calib_fire_t calib_fire;
+  } mc_in_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +42,17 @@ module tb_tct_trig_out;
   frame_t single_frame = '0;
   logic single_top = 1'b0;
   logic [NUM_SINGLES-1:0] single_fire = '0;
+  logic pair_valid = 1'b0;
+  frame_t pair_frame = '0;
+  logic [NUM_PAIRS-1:0] pair_fire = '0;
+  logic mc_valid = 1'b0;
+  frame_t mc_frame = '0;
+  logic mult_fire = 1'b0;
+  calib_fire_t calib_fire = '0;
+  logic source_valid;
+  logic [NUM_SOURCES-1:0] source;
+  sources_t source_expect[$];
+  int sources_checked = 0;
   cfg_t cfg = '0;
   logic commit_pending = 1'b0;
   frame_t commit_frame = '0;
@@ -49,8 +75,13 @@ module tb_tct_trig_out;
   frame_t next_release = '0;
   int single_delay = 9;
   logic sync_request = 1'b0;
+  logic drop_request = 1'b0;
+  int drop_value = 0;
+  int catch_up_words = 0;
   frame_t sync_value = '0;
   single_in_t single_queue[longint];
+  pair_in_t pair_queue[longint];
+  mc_in_t mc_queue[longint];
   sources_t frame_sources[frame_t];
   logic released[frame_t];
   word_t expected[longint];
@@ -107,6 +138,13 @@ module tb_tct_trig_out;
       .i_single_frame  (single_frame),
       .i_single_top    (single_top),
       .i_single_fire   (single_fire),
+      .i_pair_valid    (pair_valid),
+      .i_pair_frame    (pair_frame),
+      .i_pair_fire     (pair_fire),
+      .i_mc_valid      (mc_valid),
+      .i_mc_frame      (mc_frame),
+      .i_mult_fire     (mult_fire),
+      .i_calib_fire    (calib_fire),
       .i_cfg           (cfg),
       .i_commit_pending(commit_pending),
       .i_commit_frame  (commit_frame),
@@ -119,6 +157,8 @@ module tb_tct_trig_out;
       .o_trig_frame    (trig_frame),
       .o_trig_late     (trig_late),
       .o_late_event    (late_event),
+      .o_source_valid  (source_valid),
+      .o_source        (source),
       .o_mon_rdata     (mon_rdata)
   );
 
@@ -146,8 +186,17 @@ module tb_tct_trig_out;
     sources_t sources;
     sources = '0;
     if (quiet) return sources;
-    for (int i = 0; i < 2 * NUM_SINGLES; i++) begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
       sources[i] = source_always[i] || ($urandom_range(99, 0) < source_percent);
+    end
+
+    // Sources of instances that the build lacks stay 0
+    for (int i = NUM_SINGLES; i < 4; i++) begin
+      sources[SRC_SINGLE_TOP+i] = 1'b0;
+      sources[SRC_SINGLE_BOTTOM+i] = 1'b0;
+    end
+    for (int i = NUM_PAIRS; i < 4; i++) begin
+      sources[SRC_PAIR+i] = 1'b0;
     end
     return sources;
   endfunction
@@ -189,8 +238,20 @@ module tb_tct_trig_out;
       bottom_half.fire[i] = sources[SRC_SINGLE_BOTTOM+i];
     end
     if (released.exists(source_frame)) begin
-      single_queue[cycle+single_delay]   = top_half;
+      pair_in_t pairs;
+      mc_in_t   mc;
+      single_queue[cycle+single_delay] = top_half;
       single_queue[cycle+single_delay+1] = bottom_half;
+      pairs.frame = source_frame;
+      for (int i = 0; i < NUM_PAIRS; i++) pairs.fire[i] = sources[SRC_PAIR+i];
+      pair_queue[cycle+PAIR_DELAY] = pairs;
+      mc.frame = source_frame;
+      mc.mult_fire = sources[SRC_MULT];
+      mc.calib_fire.led = sources[SRC_LED];
+      mc.calib_fire.cosmic = sources[SRC_COSMIC];
+      mc.calib_fire.hodo = sources[SRC_HODO];
+      mc.calib_fire.pulser = sources[SRC_PULSER];
+      mc_queue[cycle+MC_DELAY] = mc;
     end
 
     // Finalize frame X-30
@@ -204,6 +265,7 @@ module tb_tct_trig_out;
       word.frame = final_frame;
       word.word =
           model.finalize(frame_sources.exists(final_frame) ? frame_sources[final_frame] : '0);
+      source_expect.push_back(frame_sources.exists(final_frame) ? frame_sources[final_frame] : '0);
       word.late = model.latency < int'(align_delay) + WORD_READY_FRAMES + 1;
       if (word.late) begin
         leave = cycle + 3;
@@ -221,6 +283,29 @@ module tb_tct_trig_out;
     if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD)) begin
       pending_clear_cycle = cycle + 1;
     end
+  endfunction
+
+  // Lower ALIGN_DELAY in this phase 0: release jumps to the frame due under the new value, and the
+  // released frames not yet finalized are finalized in frame order at once
+  function automatic void lower_align();
+    frame_t first;
+    first = frame_t'(next_release - WORD_READY_FRAMES);
+    for (int k = 0; k < WORD_READY_FRAMES; k++) begin
+      frame_t frame;
+      word_t  word;
+      frame = frame_t'(first + k);
+      if (!released.exists(frame)) continue;
+      word.frame = frame;
+      word.word  = model.finalize(frame_sources.exists(frame) ? frame_sources[frame] : '0);
+      source_expect.push_back(frame_sources.exists(frame) ? frame_sources[frame] : '0);
+      word.late = 1'b0;
+      add_expected(cycle + 2 * (int'(frame_t'(frame + model.latency - counter))), word);
+      released.delete(frame);
+      catch_up_words++;
+    end
+    align_delay  = ALIGN_W'(drop_value);
+    next_release = frame_t'(counter - align_delay);
+    drop_request = 1'b0;
   endfunction
 
   // Drive one cycle and check its outputs
@@ -245,6 +330,9 @@ module tb_tct_trig_out;
         sync_request = 1'b0;
       end else begin
         counter++;
+      end
+      if (drop_request) begin
+        lower_align();
       end
     end else begin
       phase = 1'b1;
@@ -308,6 +396,30 @@ module tb_tct_trig_out;
       single_fire  = NUM_SINGLES'($urandom());
     end
 
+    // Pairs, multiplicity and calibration, with noise on the bus while idle
+    if (pair_queue.exists(cycle)) begin
+      pair_valid = rst_n;
+      pair_frame = pair_queue[cycle].frame;
+      pair_fire  = pair_queue[cycle].fire;
+      pair_queue.delete(cycle);
+    end else begin
+      pair_valid = 1'b0;
+      pair_frame = frame_t'($urandom());
+      pair_fire  = NUM_PAIRS'($urandom());
+    end
+    if (mc_queue.exists(cycle)) begin
+      mc_valid   = rst_n;
+      mc_frame   = mc_queue[cycle].frame;
+      mult_fire  = mc_queue[cycle].mult_fire;
+      calib_fire = mc_queue[cycle].calib_fire;
+      mc_queue.delete(cycle);
+    end else begin
+      mc_valid   = 1'b0;
+      mc_frame   = frame_t'($urandom());
+      mult_fire  = 1'($urandom());
+      calib_fire = calib_fire_t'($urandom());
+    end
+
     // Word leaving in this cycle
     expect_word = 1'b0;
     if (expected.exists(cycle)) begin
@@ -327,7 +439,7 @@ module tb_tct_trig_out;
     @(posedge clk);
     if (!rst_n) begin
       reset_count++;
-      if (reset_count > 1) check(!trig_valid, "o_trig_valid during reset");
+      check(!trig_valid && !source_valid, "output valid during reset");
     end else begin
       reset_count = 0;
       check(trig_valid == expect_word, $sformatf(
@@ -359,6 +471,12 @@ module tb_tct_trig_out;
         end
       end
       if (late_event) late_events++;
+      if (source_valid) begin
+        sources_t wanted;
+        wanted = (source_expect.size() > 0) ? source_expect.pop_front() : 'x;
+        check(source === wanted, $sformatf("sources %05h, expected %05h", source, wanted));
+        sources_checked++;
+      end
       if (mon_addr_previous != '0 && !snapshot_previous && (strict_read || mon_addr == mon_addr_previous)) begin
         check(mon_rdata == model.read(mon_addr_previous), $sformatf(
               "monitor %04h read %0d, expected %0d%s",
@@ -399,6 +517,9 @@ module tb_tct_trig_out;
     pending_clear_cycle = -1;
     model.reset();
     single_queue.delete();
+    pair_queue.delete();
+    mc_queue.delete();
+    source_expect.delete();
     frame_sources.delete();
     released.delete();
     expected.delete();
@@ -441,7 +562,8 @@ module tb_tct_trig_out;
   function automatic cfg_trig_t random_trig();
     cfg_trig_t trig;
     for (int b = 0; b < TRIG_BITS; b++) begin
-      trig.map[b] = ($urandom_range(3, 0) == 0) ? SRC_W'($urandom()) : SRC_W'($urandom_range(7, 0));
+      trig.map[b] = ($urandom_range(3, 0) == 0) ? SRC_W'($urandom()) :
+          SRC_W'($urandom_range(NUM_SOURCES - 1, 0));
       case ($urandom_range(
           5, 0
       ))
@@ -503,8 +625,8 @@ module tb_tct_trig_out;
   endtask
 
   task automatic report(string section);
-    $display("%s: %0d passed, %0d failed so far, %0d words sent, %0d late", section, passed,
-             failed, words_sent, late_words);
+    $display("%s: %0d passed, %0d failed so far, %0d words sent, %0d late, %0d source sets",
+             section, passed, failed, words_sent, late_words, sources_checked);
   endtask
 
   // Reset values: every released frame has a zero word from S + 256 on
@@ -660,6 +782,42 @@ module tb_tct_trig_out;
     report($sformatf("late words at ALIGN_DELAY %0d", delay));
   endtask
 
+  // ALIGN_DELAY lowered by 48 with the output on at LATENCY 128: the frames finalized at once after
+  // the jump leave on time, most of them found in the write queue of the trigger ring. Frames whose
+  // sources would arrive after the jump carry none.
+  task automatic test_align_drop();
+    int sent_before;
+    do_reset();
+    align_delay  = ALIGN_W'(ALIGN_DELAY_MAX);
+    single_delay = 33;
+    out_enable   = 1'b1;
+    run_cycles(6);
+    do_sync(frame_t'(7000));
+    run_frames(20);
+
+    // Hold the output while words at both latencies fall due together
+    out_enable = 1'b0;
+    commit(spread_trig(), 128, 1'b0);
+    run_until(frame_t'(last_commit_frame + 260));
+    out_enable = 1'b1;
+    run_frames(100);
+    quiet = 1'b1;
+    run_frames(ALIGN_DELAY_MAX + 10);
+    while (phase) step();
+    drop_value   = ALIGN_DELAY_MAX - 48;
+    drop_request = 1'b1;
+    sent_before  = words_sent;
+    run_frames(40);
+    quiet = 1'b0;
+    run_frames(300);
+    check(catch_up_words == WORD_READY_FRAMES && words_sent - sent_before > 250, $sformatf(
+          "align drop: %0d frames finalized at the jump, %0d words sent after it",
+          catch_up_words,
+          words_sent - sent_before
+          ));
+    report("align drop");
+  endtask
+
   initial begin
     int unsigned seed;
     // The simulator seed applies unless +seed=N is given
@@ -678,6 +836,7 @@ module tb_tct_trig_out;
     test_latency_128();
     test_late(48);
     test_late(ALIGN_DELAY_MIN);
+    test_align_drop();
     run_frames(100);
 
     $display("%0d passed, %0d failed", passed, failed);

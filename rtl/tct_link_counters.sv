@@ -2,11 +2,16 @@
 
 module tct_link_counters
   import tct_pkg::*;
-(
+#(
+    localparam int PTR_W = $clog2(LINK_BUF_DEPTH) + 1
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    input  logic [NUM_LINK_COUNTERS-1:0] i_arrival_events,
-    input  logic [NUM_LINK_COUNTERS-1:0] i_reader_events,
+    input  logic [NUM_LINK_COUNTERS-1:0] i_sequence_events,
+    input  logic [NUM_LINK_COUNTERS-1:0] i_check_events,
+    input  logic                         i_missing,
+    input  logic                         i_incomplete,
+    input  logic [            PTR_W-1:0] i_flushed,
     input  logic                         i_snapshot,
     input  logic                         i_clear,
     input  logic [                  2:0] i_select,
@@ -16,12 +21,24 @@ module tct_link_counters
   logic [NUM_LINK_COUNTERS-1:0][COUNTER_W-1:0] count_r;
   logic [NUM_LINK_COUNTERS-1:0][COUNTER_W-1:0] count_nxt;
   logic [NUM_LINK_COUNTERS-1:0][COUNTER_W-1:0] snap_r;
+  logic [NUM_LINK_COUNTERS-1:0]                release_events;
+  logic [NUM_LINK_COUNTERS-1:0][    PTR_W-1:0] step;
 
-  // Add both sources after a clear of the same cycle
+  always_comb begin
+    release_events = '0;
+    release_events[LCNT_MISSING] = i_missing;
+    release_events[LCNT_INCOMPLETE] = i_incomplete;
+  end
+
+  // Add every source after a clear of the same cycle
   always_comb begin
     for (int index = 0; index < NUM_LINK_COUNTERS; index++) begin
-      count_nxt[index] = (i_clear ? '0 : count_r[index]) + COUNTER_W'(i_arrival_events[index])
-          + COUNTER_W'(i_reader_events[index]);
+      step[index] = PTR_W'(i_sequence_events[index]) + PTR_W'(i_check_events[index])
+          + PTR_W'(release_events[index]);
+      if (index == int'(LCNT_FLUSHED)) begin
+        step[index] = step[index] + i_flushed;
+      end
+      count_nxt[index] = (i_clear ? '0 : count_r[index]) + COUNTER_W'(step[index]);
     end
   end
 
@@ -39,7 +56,7 @@ module tct_link_counters
   end
 
   // Read the snapshot
-  assign o_rdata = (32'(i_select) < NUM_LINK_COUNTERS) ? snap_r[i_select] : '0;
+  assign o_rdata = snap_r[i_select];
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -49,15 +66,25 @@ module tct_link_counters
 
   // Each counter takes at most one event from each source
   for (genvar index = 0; index < NUM_LINK_COUNTERS; index++) begin : g_check
-    a_counter_step :
-    assert property (!i_clear |=> count_r[index] - $past(count_r[index]) <= COUNTER_W'(2));
+    if (index != int'(LCNT_FLUSHED)) begin : g_events
+      a_counter_step :
+      assert property (!i_clear |=> count_r[index] - $past(count_r[index]) <= COUNTER_W'(3));
+    end
   end
 
-  a_arrival_onehot :
-  assert property ($onehot0(i_arrival_events));
+  a_sequence_onehot :
+  assert property ($onehot0(i_sequence_events));
+
+  a_check_onehot :
+  assert property ($onehot0(i_check_events));
+
+  a_release_apart :
+  assert property (!(i_missing && i_incomplete));
 
   a_pulses_known :
-  assert property (!$isunknown({i_arrival_events, i_reader_events, i_snapshot, i_clear}));
+  assert property (!$isunknown(
+      {i_sequence_events, i_check_events, i_missing, i_incomplete, i_flushed, i_snapshot, i_clear}
+  ));
 `endif
 
 endmodule

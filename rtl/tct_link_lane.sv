@@ -3,19 +3,22 @@
 module tct_link_lane
   import tct_pkg::*;
 #(
-    parameter bit HODO = 1'b0,
-    parameter int SLOT_COUNT = 16
+    parameter  bit HODO  = 1'b0,
+    localparam int SLOTS = 1 << LFRAME_W
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_link_valid,
     input  logic    [           31:0]            i_link_data,
     input  logic                                 i_synced,
-    input  frame_t                               i_arrival_open,
-    input  frame_t                               i_open_frame,
+    input  frame_t                               i_write_open,
     input  logic                                 i_rel_valid,
-    input  frame_t                               i_rel_frame,
-    input  logic    [ SLOT_COUNT-1:0]            i_clear_slots,
+    input  logic    [   LFRAME_W-1:0]            i_rel_slot,
+    input  logic                                 i_rel_switch,
+    input  logic    [      SLOTS-1:0]            i_clear_slots,
+    input  logic                                 i_cut,
+    input  logic    [      SLOTS-1:0]            i_cut_slots,
+    input  logic                                 i_flush,
     input  logic    [    NSAMP_W-1:0]            i_nsamples,
     input  logic                                 i_commit_pending,
     input  frame_t                               i_commit_frame,
@@ -31,122 +34,260 @@ module tct_link_lane
     output logic                                 o_locked,
     output energy_t [CH_PER_LINK-1:0]            o_rel_energy,
     output logic                                 o_rel_err,
-    output logic                                 o_release_err,
-    output logic    [    NUM_AUX-1:0][RAW_W-1:0] o_release_aux
+    output logic    [    NUM_AUX-1:0][RAW_W-1:0] o_rel_aux_nxt
 );
 
+  // The calibration result appears this many cycles after its inputs
+  localparam int CALIB_STAGES = 7;
+  localparam int TAG_W = LFRAME_W - 1;
+  localparam int VALUE_W = HODO ? RAW_W : E_W;
+  localparam int WIDTH = 1 + CH_W + VALUE_W;
+  localparam int READS = HODO ? CH_PER_LINK / 2 + 2 : CH_PER_LINK / 2;
+  localparam int BANKS = (LINK_BUF_DEPTH < 8) ? LINK_BUF_DEPTH : 8;
+  localparam int DATA_SLOTS = BANKS * ((READS + BANKS - 1) / BANKS);
+  localparam int TAG_SLOTS = BANKS * ((2 * READS + BANKS - 1) / BANKS);
+  localparam int PTR_W = $clog2(LINK_BUF_DEPTH) + 1;
+
   typedef struct packed {
-    frame_t            frame;
-    logic [KIND_W-1:0] kind;
-    logic              bad;
-    logic              last;
-    logic [CH_W-1:0]   channel;
-    logic [RAW_W-1:0]  value;
+    logic               aux;
+    logic [CH_W-1:0]    channel;
+    logic [TAG_W-1:0]   tag;
+    logic [VALUE_W-1:0] value;
+  } meta_t;
+
+  typedef struct packed {
+    logic               aux;
+    logic [CH_W-1:0]    channel;
+    logic [VALUE_W-1:0] value;
   } entry_t;
 
-  localparam int ENTRY_W = $bits(entry_t);
-  localparam int COUNT_W = $clog2(LINK_BUF_DEPTH + 1);
+  // Checker
+  logic       [             CH_W-1:0]            check_channel;
+  logic                                          commit_record;
+  logic                                          store;
+  logic                                          store_aux;
+  logic       [         LFRAME_W-1:0]            check_slot;
+  logic       [             CH_W-1:0]            store_channel;
+  logic       [            RAW_W-1:0]            store_value;
+  logic                                          in_time;
+  logic                                          closes;
+  logic                                          mark;
+  logic       [NUM_LINK_COUNTERS-1:0]            sequence_events;
+  logic       [NUM_LINK_COUNTERS-1:0]            check_events;
 
-  entry_t                         push_entry;
-  logic                           push_valid;
-  logic                           push_ready;
-  entry_t                         head_entry;
-  logic                           head_valid;
-  logic                           pop;
-  logic                           overflow_mark;
-  logic   [NUM_LINK_COUNTERS-1:0] arrival_events;
-  logic   [NUM_LINK_COUNTERS-1:0] reader_events;
-  // The occupancy is only checked in assertions
+  // Calibration
+  logic                                          switch_tables;
+  cal_entry_t                                    lookup;
+  logic       [          NSAMP_W-1:0]            lookup_nsamples;
+  logic       [       CALIB_STAGES:0]            meta_valid_r;
+  meta_t      [       CALIB_STAGES:0]            meta_r;
+  logic       [            RAW_W-1:0]            raw_r;
+  logic       [            PED_W-1:0]            pedestal_r;
+  logic       [           GAIN_W-1:0]            gain_r;
+  logic       [          NSAMP_W-1:0]            nsamples_r;
+  energy_t                                       energy;
+  meta_t                                         write;
+  entry_t                                        write_entry;
+  logic                                          write_valid;
+
+  // Buffer and reader
+  logic                                          second;
+  logic       [       DATA_SLOTS-1:0]            data_valid;
+  logic       [       DATA_SLOTS-1:0][TAG_W-1:0] data_tag;
+  logic       [       DATA_SLOTS-1:0][WIDTH-1:0] data;
+  logic       [        TAG_SLOTS-1:0]            tag_valid;
+  logic       [        TAG_SLOTS-1:0][TAG_W-1:0] tag;
+  logic       [            PTR_W-1:0]            advance;
+  logic       [            PTR_W-1:0]            flushed;
+  // Occupancy and head are only checked in assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic   [          COUNT_W-1:0] buffer_count;
+  logic       [            PTR_W-1:0]            count;
+  logic       [            TAG_W-1:0]            head_tag;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Release
+  logic                                          missing;
+  logic                                          incomplete;
+  logic       [                  1:0]            err_r;
 
   // Check arrivals
   tct_link_checker #(
       .HODO(HODO)
   ) u_checker (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_link_valid   (i_link_valid),
-      .i_link_data    (i_link_data),
-      .i_synced       (i_synced),
-      .i_open_frame   (i_arrival_open),
-      .i_rel_valid    (i_rel_valid),
-      .i_rel_frame    (i_rel_frame),
-      .i_push_ready   (push_ready),
-      .o_push_valid   (push_valid),
-      .o_push_frame   (push_entry.frame),
-      .o_push_kind    (push_entry.kind),
-      .o_push_bad     (push_entry.bad),
-      .o_push_last    (push_entry.last),
-      .o_push_channel (push_entry.channel),
-      .o_push_value   (push_entry.value),
-      .o_locked       (o_locked),
-      .o_overflow_mark(overflow_mark),
-      .o_events       (arrival_events)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_link_valid     (i_link_valid),
+      .i_link_data      (i_link_data),
+      .i_synced         (i_synced),
+      .i_write_open     (i_write_open),
+      .i_commit_pending (i_commit_pending),
+      .i_commit_frame   (i_commit_frame),
+      .i_enable         (lookup.enable),
+      .i_freed          (advance),
+      .i_flushed        (flushed),
+      .o_channel        (check_channel),
+      .o_commit_record  (commit_record),
+      .o_store          (store),
+      .o_store_aux      (store_aux),
+      .o_slot           (check_slot),
+      .o_store_channel  (store_channel),
+      .o_store_value    (store_value),
+      .o_in_time        (in_time),
+      .o_closes         (closes),
+      .o_mark           (mark),
+      .o_locked         (o_locked),
+      .o_sequence_events(sequence_events),
+      .o_check_events   (check_events)
   );
 
-  // Buffer the records
-  tct_fifo #(
-      .DEPTH(LINK_BUF_DEPTH),
-      .WIDTH(ENTRY_W)
+  // Keep the frame states
+  tct_link_status u_status (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slot       (check_slot),
+      .i_in_time    (in_time),
+      .i_closes     (closes),
+      .i_mark       (mark),
+      .i_clear_slots(i_clear_slots),
+      .i_cut        (i_cut),
+      .i_cut_slots  (i_cut_slots),
+      .i_rel_valid  (i_rel_valid),
+      .i_rel_slot   (i_rel_slot),
+      .o_missing    (missing),
+      .o_incomplete (incomplete)
+  );
+
+  // Switch tables at the first record of frame C or later, or at the release of frame C
+  assign switch_tables = (commit_record && i_commit_pending) || i_rel_switch;
+
+  tct_link_table u_table (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_switch    (switch_tables),
+      .i_nsamples  (i_nsamples),
+      .i_channel   (check_channel),
+      .o_entry     (lookup),
+      .o_nsamples  (lookup_nsamples),
+      .i_tbl_we    (i_tbl_we),
+      .i_tbl_index (i_tbl_index),
+      .i_tbl_wdata (i_tbl_wdata),
+      .i_tbl_rindex(i_tbl_rindex),
+      .o_tbl_rdata (o_tbl_rdata)
+  );
+
+  // Carry the stored records through calibration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r <= '0;
+    end else begin
+      meta_valid_r <= {meta_valid_r[CALIB_STAGES-1:0], store};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    meta_r[0] <= '{
+        aux: store_aux,
+        channel: store_channel,
+        tag: check_slot[TAG_W-1:0],
+        value: VALUE_W'(store_value)
+    };
+    for (int stage = 1; stage <= CALIB_STAGES; stage++) begin
+      meta_r[stage] <= meta_r[stage-1];
+    end
+    raw_r <= store_value;
+    pedestal_r <= lookup.pedestal;
+    gain_r <= lookup.gain;
+    nsamples_r <= lookup_nsamples;
+  end
+
+  tct_calib u_calib (
+      .i_clk     (i_clk),
+      .i_raw     (raw_r),
+      .i_pedestal(pedestal_r),
+      .i_gain    (gain_r),
+      .i_nsamples(nsamples_r),
+      .o_energy  (energy)
+  );
+
+  // Write the calibrated entry, or the raw amplitude of an aux record
+  assign write = meta_r[CALIB_STAGES];
+  assign write_valid = meta_valid_r[CALIB_STAGES];
+  assign write_entry = '{
+          aux: write.aux,
+          channel: write.channel,
+          value: write.aux ? write.value : VALUE_W'(energy)
+      };
+
+  tct_link_buffer #(
+      .WIDTH(WIDTH),
+      .TAG_W(TAG_W),
+      .READS(READS)
   ) u_buffer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(push_valid),
-      .o_push_ready(push_ready),
-      .i_push_data (push_entry),
-      .o_pop_valid (head_valid),
-      .i_pop_ready (pop),
-      .o_pop_data  (head_entry),
-      .o_count     (buffer_count)
+      .i_write     (write_valid),
+      .i_write_tag (write.tag),
+      .i_write_data(write_entry),
+      .i_second    (second),
+      .o_data_valid(data_valid),
+      .o_data_tag  (data_tag),
+      .o_data      (data),
+      .o_tag_valid (tag_valid),
+      .o_tag       (tag),
+      .i_advance   (advance),
+      .i_flush     (i_flush),
+      .o_flushed   (flushed),
+      .o_count     (count),
+      .o_head_tag  (head_tag)
   );
 
-  // Read, calibrate and stage
+  // Read the released frame
   tct_link_reader #(
       .HODO      (HODO),
-      .SLOT_COUNT(SLOT_COUNT)
+      .VALUE_W   (VALUE_W),
+      .TAG_W     (TAG_W),
+      .DATA_SLOTS(DATA_SLOTS),
+      .TAG_SLOTS (TAG_SLOTS)
   ) u_reader (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_head_valid    (head_valid),
-      .i_head_frame    (head_entry.frame),
-      .i_head_kind     (head_entry.kind),
-      .i_head_bad      (head_entry.bad),
-      .i_head_last     (head_entry.last),
-      .i_head_channel  (head_entry.channel),
-      .i_head_value    (head_entry.value),
-      .o_pop           (pop),
-      .i_open_frame    (i_open_frame),
-      .i_rel_valid     (i_rel_valid),
-      .i_rel_frame     (i_rel_frame),
-      .i_clear_slots   (i_clear_slots),
-      .i_overflow_mark (overflow_mark),
-      .i_nsamples      (i_nsamples),
-      .i_commit_pending(i_commit_pending),
-      .i_commit_frame  (i_commit_frame),
-      .i_tbl_we        (i_tbl_we),
-      .i_tbl_index     (i_tbl_index),
-      .i_tbl_wdata     (i_tbl_wdata),
-      .i_tbl_rindex    (i_tbl_rindex),
-      .o_tbl_rdata     (o_tbl_rdata),
-      .o_rel_energy    (o_rel_energy),
-      .o_rel_err       (o_rel_err),
-      .o_release_err   (o_release_err),
-      .o_release_aux   (o_release_aux),
-      .o_events        (reader_events)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rel_valid (i_rel_valid),
+      .i_rel_tag   (i_rel_slot[TAG_W-1:0]),
+      .o_second    (second),
+      .i_data_valid(data_valid),
+      .i_data_tag  (data_tag),
+      .i_data      (data),
+      .i_tag_valid (tag_valid),
+      .i_tag       (tag),
+      .o_advance   (advance),
+      .o_energy    (o_rel_energy),
+      .o_aux_nxt   (o_rel_aux_nxt)
   );
+
+  // Carry the frame flag to the energy map
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= {err_r[0], missing || incomplete};
+    end
+  end
+
+  assign o_rel_err = err_r[1];
 
   // Count errors
   tct_link_counters u_counters (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_arrival_events(arrival_events),
-      .i_reader_events (reader_events),
-      .i_snapshot      (i_mon_snapshot),
-      .i_clear         (i_mon_clear),
-      .i_select        (i_mon_select),
-      .o_rdata         (o_mon_rdata)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sequence_events(sequence_events),
+      .i_check_events   (check_events),
+      .i_missing        (missing),
+      .i_incomplete     (incomplete),
+      .i_flushed        (flushed),
+      .i_snapshot       (i_mon_snapshot),
+      .i_clear          (i_mon_clear),
+      .i_select         (i_mon_select),
+      .o_rdata          (o_mon_rdata)
   );
 
 `ifndef SYNTHESIS
@@ -155,16 +296,19 @@ module tct_link_lane
 
   default disable iff (!i_rst_n);
 
-  // The buffer is never pushed when full
-  a_buffer_not_full :
-  assert property (push_valid |-> buffer_count < COUNT_W'(LINK_BUF_DEPTH));
+  // At every release the head entry belongs to the released frame or a later one, and no entry
+  // lies beyond the early limit, because every entry was checked against a pointer at or
+  // before the released frame
+  a_head_not_behind :
+  assert property (i_rel_valid && (count != '0) |-> int'(TAG_W'(head_tag - i_rel_slot[TAG_W-1:0]))
+      <= LINK_EARLY_LIMIT);
 
-  // Every push is a record that the checker accepted
-  a_push_accepted :
-  assert property (push_valid |-> push_ready);
+  // A frame of 16 hits, or of 16 tiles and 3 aux entries, fits the two reads
+  a_reads_cover :
+  assert property (2 * READS >= CH_PER_LINK + (HODO ? NUM_AUX : 0));
 
-  a_pop_known :
-  assert property (!$isunknown({pop, head_valid}));
+  a_write_known :
+  assert property (!$isunknown({write_valid, store, switch_tables}));
 `endif
 
 endmodule

@@ -2,109 +2,114 @@
 
 module tct_link_rx
   import tct_pkg::*;
-#(
-    localparam int TABLE_ADDR_W = 11
-) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic    [   NUM_LINKS-1:0]            i_link_valid,
-    input  logic    [   NUM_LINKS-1:0][     31:0] i_link_data,
-    // Phase and counter are not needed, because the release pulse carries the timing
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic    [  NUM_LINKS-1:0]            i_link_valid,
+    input  logic    [  NUM_LINKS-1:0][     31:0] i_link_data,
+    // Phase and counter are not needed, because the release pulses carry the timing
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                  i_phase,
-    input  frame_t                                i_frame,
+    input  logic                                 i_phase,
+    input  frame_t                               i_frame,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                  i_synced,
-    input  logic                                  i_rel_valid,
-    input  frame_t                                i_rel_frame,
-    input  frame_t                                i_rel_next,
+    input  logic                                 i_synced,
+    input  logic                                 i_rel_valid,
+    input  frame_t                               i_rel_frame,
+    input  frame_t                               i_rel_next,
+    input  frame_t                               i_plan_open,
+    input  logic                                 i_realign,
     // Only the sample count is used here
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                                  i_cfg,
+    input  cfg_t                                 i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                  i_commit_pending,
-    input  frame_t                                i_commit_frame,
-    input  logic                                  i_tbl_we,
-    input  logic    [TABLE_ADDR_W-1:0]            i_tbl_addr,
-    input  logic    [  APB_DATA_W-1:0]            i_tbl_wdata,
-    input  logic    [TABLE_ADDR_W-1:0]            i_tbl_raddr,
-    output logic    [  APB_DATA_W-1:0]            o_tbl_rdata,
-    input  logic                                  i_mon_snapshot,
-    input  logic                                  i_mon_clear,
-    input  logic    [  APB_ADDR_W-1:0]            i_mon_addr,
-    output logic                                  o_rel_valid,
-    output frame_t                                o_rel_frame,
-    output energy_t [   NUM_XTALS-1:0]            o_rel_energy,
-    output energy_t [   NUM_TILES-1:0]            o_rel_tile,
-    output logic    [     NUM_AUX-1:0][RAW_W-1:0] o_rel_aux,
-    output logic    [   NUM_LINKS-1:0]            o_rel_link_err,
-    output logic                                  o_rel_err,
-    output logic    [   NUM_LINKS-1:0]            o_link_locked,
-    output logic    [  APB_DATA_W-1:0]            o_mon_rdata
+    input  logic                                 i_commit_pending,
+    input  frame_t                               i_commit_frame,
+    input  logic                                 i_tbl_we,
+    input  logic    [TBL_INDEX_W-1:0]            i_tbl_addr,
+    input  logic    [ APB_DATA_W-1:0]            i_tbl_wdata,
+    input  logic    [TBL_INDEX_W-1:0]            i_tbl_raddr,
+    output logic    [ APB_DATA_W-1:0]            o_tbl_rdata,
+    input  logic                                 i_mon_snapshot,
+    input  logic                                 i_mon_clear,
+    input  logic    [ APB_ADDR_W-1:0]            i_mon_addr,
+    output logic                                 o_rel_valid,
+    output frame_t                               o_rel_frame,
+    output energy_t [  NUM_XTALS-1:0]            o_rel_energy,
+    output energy_t [  NUM_TILES-1:0]            o_rel_tile,
+    output logic    [    NUM_AUX-1:0][RAW_W-1:0] o_rel_aux,
+    output logic    [  NUM_LINKS-1:0]            o_rel_link_err,
+    output logic                                 o_rel_err,
+    output logic    [  NUM_LINKS-1:0]            o_link_locked,
+    output logic    [ APB_DATA_W-1:0]            o_mon_rdata
 );
 
-  localparam int LANE_W = TABLE_ADDR_W - CH_W;
+  localparam int LANE_W = TBL_INDEX_W - CH_W;
+  localparam int SLOTS = 1 << LFRAME_W;
 
-  // Slots are indexed by the low frame bits. Sixteen slots cover the 14-frame window and keep the
-  // mapping continuous across the wrap of the 16-bit frame number.
-  localparam int SLOT_COUNT = 16;
-  localparam int SLOT_W = $clog2(SLOT_COUNT);
+  // Cycles from the release to the energy map
+  localparam int MAP_DELAY = 3;
+
+  // A realignment at the release of frame C arrives from the time base in cycle T_C - 9. The
+  // frame states are marked after the checks of arrivals up to T_C - 9, and the buffers are
+  // flushed once frame C has been read, at the end of T_C + 1.
+  localparam int CUT_DELAY = 3;
+  localparam int FLUSH_DELAY = 10;
+
+  // Frames after C that can hold a state at the cut, counted from C
+  localparam int CUT_SPAN = SLOTS / 2 - 1;
 
   localparam logic [APB_ADDR_W-1:0] MON_ALIGN_ERROR = MON_TIMEBASE_BASE + APB_ADDR_W'(8);
   localparam int MON_LINK_W = 7;
   localparam int MON_COUNTER_LSB = 2;
   localparam int MON_LINK_LSB = 5;
 
-  logic    [ NUM_LINKS-1:0]                             link_valid_r;
-  logic    [ NUM_LINKS-1:0][           31:0]            link_data_r;
-  frame_t                                               arrival_open_r;
-  logic                                                 arrival_synced_r;
+  logic    [  NUM_LINKS-1:0]                             link_valid_r;
+  logic    [  NUM_LINKS-1:0][           31:0]            link_data_r;
+  frame_t                                                write_open_r;
+  logic                                                  arrival_synced_r;
 
-  frame_t                                               open_frame;
-  frame_t                                               previous_next_r;
-  frame_t                                               clear_span;
-  logic    [SLOT_COUNT-1:0]                             clear_run;
-  logic    [SLOT_COUNT-1:0]                             clear_mask;
-  logic    [SLOT_COUNT-1:0]                             clear_slots_r;
+  frame_t                                                previous_next_r;
+  frame_t                                                clear_span;
+  logic    [      SLOTS-1:0]                             clear_run;
+  logic    [      SLOTS-1:0]                             clear_mask;
+  logic    [      SLOTS-1:0]                             clear_slots_r;
+  frame_t                                                rel_commit_gap;
+  logic                                                  rel_switch;
+  logic    [FLUSH_DELAY-1:0]                             realign_r;
+  logic    [      SLOTS-1:0]                             cut_slots_r;
 
-  logic    [ NUM_LINKS-1:0][ APB_DATA_W-1:0]            lane_tbl_rdata;
-  logic    [ NUM_LINKS-1:0][  COUNTER_W-1:0]            lane_mon_rdata;
-  energy_t [ NUM_LINKS-1:0][CH_PER_LINK-1:0]            lane_energy;
-  logic    [ NUM_LINKS-1:0]                             lane_err;
-  logic    [ NUM_LINKS-1:0]                             lane_release_err;
-  logic    [ NUM_LINKS-1:0][    NUM_AUX-1:0][RAW_W-1:0] lane_aux;
+  logic    [  NUM_LINKS-1:0][ APB_DATA_W-1:0]            lane_tbl_rdata;
+  logic    [  NUM_LINKS-1:0][  COUNTER_W-1:0]            lane_mon_rdata;
+  energy_t [  NUM_LINKS-1:0][CH_PER_LINK-1:0]            lane_energy;
+  logic    [  NUM_LINKS-1:0]                             lane_err;
+  logic    [  NUM_LINKS-1:0][    NUM_AUX-1:0][RAW_W-1:0] lane_aux;
 
-  logic    [    LANE_W-1:0]                             tbl_lane;
-  logic    [    LANE_W-1:0]                             tbl_read_lane;
-  logic    [APB_DATA_W-1:0]                             tbl_rdata_r;
+  logic    [     LANE_W-1:0]                             tbl_lane;
+  logic    [     LANE_W-1:0]                             tbl_read_lane;
+  logic    [ APB_DATA_W-1:0]                             tbl_rdata_r;
 
-  logic    [   NUM_AUX-1:0][      RAW_W-1:0]            aux_max;
-  logic    [   NUM_AUX-1:0][      RAW_W-1:0]            rel_aux_r;
-  logic                                                 rel_valid_r;
-  frame_t                                               rel_frame_r;
-  logic                                                 rel_err_r;
+  logic    [    NUM_AUX-1:0][      RAW_W-1:0]            aux_max;
+  logic    [    NUM_AUX-1:0][      RAW_W-1:0]            rel_aux_r;
+  logic    [  MAP_DELAY-1:0]                             rel_valid_r;
+  frame_t  [  MAP_DELAY-1:0]                             rel_frame_r;
 
-  logic    [ COUNTER_W-1:0]                             align_count_r;
-  logic    [ COUNTER_W-1:0]                             align_snap_r;
-  logic    [MON_LINK_W-1:0]                             mon_link;
-  logic    [           2:0]                             mon_select;
-  logic                                                 mon_link_hit;
-  logic    [APB_DATA_W-1:0]                             mon_rdata_r;
-  logic    [APB_DATA_W-1:0]                             mon_rdata_nxt;
+  logic    [  COUNTER_W-1:0]                             align_count_r;
+  logic    [  COUNTER_W-1:0]                             align_snap_r;
+  logic    [ MON_LINK_W-1:0]                             mon_link;
+  logic    [            2:0]                             mon_select;
+  logic                                                  mon_link_hit;
+  logic    [ APB_DATA_W-1:0]                             mon_rdata_r;
+  logic    [ APB_DATA_W-1:0]                             mon_rdata_nxt;
 
-  // Oldest frame still open after this cycle, so a record for frame R in its release cycle is late
-  assign open_frame = i_rel_next + FRAME_W'(i_rel_valid);
-
-  // Register the records at the port. The open frame and the sync state of the arrival cycle are
-  // registered with them, so that the checker classifies each record as it stood on arrival.
+  // Register the records at the port, with the release pointer that their write will meet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_valid_r     <= '0;
-      arrival_open_r   <= '0;
+      write_open_r     <= '0;
       arrival_synced_r <= 1'b0;
     end else begin
       link_valid_r     <= i_link_valid;
-      arrival_open_r   <= open_frame;
+      write_open_r     <= i_plan_open;
       arrival_synced_r <= i_synced;
     end
   end
@@ -113,18 +118,18 @@ module tct_link_rx
     link_data_r <= i_link_data;
   end
 
-  // Clear the released slot and any slot passed by a lowered delay, one cycle after the release
+  // Clear the state of the released frame and of any frame passed by a lowered delay
   assign clear_span = i_rel_frame - previous_next_r;
 
   always_comb begin
-    for (int offset = 0; offset < SLOT_COUNT; offset++) begin
+    for (int offset = 0; offset < SLOTS; offset++) begin
       clear_run[offset] = clear_span >= FRAME_W'(offset);
     end
   end
 
   always_comb begin
-    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      clear_mask[slot] = clear_run[SLOT_W'(slot)-previous_next_r[SLOT_W-1:0]];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      clear_mask[slot] = clear_run[LFRAME_W'(slot)-previous_next_r[LFRAME_W-1:0]];
     end
   end
 
@@ -138,26 +143,48 @@ module tct_link_rx
     end
   end
 
-  // Decode the table bus
-  assign tbl_lane = i_tbl_addr[TABLE_ADDR_W-1:CH_W];
-  assign tbl_read_lane = i_tbl_raddr[TABLE_ADDR_W-1:CH_W];
+  // Switch every calibration table at the release of frame C or a later one
+  assign rel_commit_gap = i_rel_frame - i_commit_frame;
+  assign rel_switch = i_rel_valid && i_commit_pending && !rel_commit_gap[FRAME_W-1];
+
+  // Time the realignment and pick the frames after C
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      realign_r   <= '0;
+      cut_slots_r <= '0;
+    end else begin
+      realign_r <= {realign_r[FLUSH_DELAY-2:0], i_realign};
+      if (i_realign) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          cut_slots_r[slot] <= (LFRAME_W'(slot) - i_commit_frame[LFRAME_W-1:0] - LFRAME_W'(1))
+              < LFRAME_W'(CUT_SPAN);
+        end
+      end
+    end
+  end
+
+  // Decode the table bus. Indices past the last link are other tables.
+  assign tbl_lane = i_tbl_addr[TBL_INDEX_W-1:CH_W];
+  assign tbl_read_lane = i_tbl_raddr[TBL_INDEX_W-1:CH_W];
 
   // Build one lane per link
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_lane
     tct_link_lane #(
-        .HODO      (link >= NUM_XLINKS),
-        .SLOT_COUNT(SLOT_COUNT)
+        .HODO(link >= NUM_XLINKS)
     ) u_lane (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .i_link_valid    (link_valid_r[link]),
         .i_link_data     (link_data_r[link]),
         .i_synced        (arrival_synced_r),
-        .i_arrival_open  (arrival_open_r),
-        .i_open_frame    (open_frame),
+        .i_write_open    (write_open_r),
         .i_rel_valid     (i_rel_valid),
-        .i_rel_frame     (i_rel_frame),
+        .i_rel_slot      (i_rel_frame[LFRAME_W-1:0]),
+        .i_rel_switch    (rel_switch),
         .i_clear_slots   (clear_slots_r),
+        .i_cut           (realign_r[CUT_DELAY-1]),
+        .i_cut_slots     (cut_slots_r),
+        .i_flush         (realign_r[FLUSH_DELAY-1]),
         .i_nsamples      (i_cfg.cluster.nsamples),
         .i_commit_pending(i_commit_pending),
         .i_commit_frame  (i_commit_frame),
@@ -173,8 +200,7 @@ module tct_link_rx
         .o_locked        (o_link_locked[link]),
         .o_rel_energy    (lane_energy[link]),
         .o_rel_err       (lane_err[link]),
-        .o_release_err   (lane_release_err[link]),
-        .o_release_aux   (lane_aux[link])
+        .o_rel_aux_nxt   (lane_aux[link])
     );
   end
 
@@ -188,36 +214,44 @@ module tct_link_rx
     assign o_rel_tile[tile] = lane_energy[NUM_XLINKS+tile/CH_PER_LINK][tile%CH_PER_LINK];
   end
 
-  // Take the largest aux value over the hodoscope links
+  // Take the largest aux value over the hodoscope links. Every pair is compared at once, so the
+  // selection takes one comparator and one mux level whatever the number of links.
   always_comb begin
     aux_max = '0;
-    for (int link = NUM_XLINKS; link < NUM_LINKS; link++) begin
-      for (int line = 0; line < NUM_AUX; line++) begin
-        if (lane_aux[link][line] > aux_max[line]) begin
-          aux_max[line] = lane_aux[link][line];
+    for (int line = 0; line < NUM_AUX; line++) begin
+      for (int link = NUM_XLINKS; link < NUM_LINKS; link++) begin
+        logic wins;
+        wins = 1'b1;
+        for (int other = NUM_XLINKS; other < NUM_LINKS; other++) begin
+          if (other < link) begin
+            wins = wins && (lane_aux[link][line] > lane_aux[other][line]);
+          end else if (other > link) begin
+            wins = wins && (lane_aux[link][line] >= lane_aux[other][line]);
+          end
+        end
+        if (wins) begin
+          aux_max[line] = aux_max[line] | lane_aux[link][line];
         end
       end
     end
   end
 
-  // Register the released frame
+  // Delay the release to the energy map
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_valid_r <= 1'b0;
+      rel_valid_r <= '0;
       rel_frame_r <= '0;
-      rel_err_r   <= 1'b0;
       rel_aux_r   <= '0;
     end else begin
-      rel_valid_r <= i_rel_valid;
-      if (i_rel_valid) begin
-        rel_frame_r <= i_rel_frame;
-        rel_err_r   <= |lane_release_err;
-        rel_aux_r   <= aux_max;
+      rel_valid_r <= {rel_valid_r[MAP_DELAY-2:0], i_rel_valid};
+      rel_frame_r <= {rel_frame_r[MAP_DELAY-2:0], i_rel_frame};
+      if (rel_valid_r[MAP_DELAY-2]) begin
+        rel_aux_r <= aux_max;
       end
     end
   end
 
-  // Read the shadow table
+  // Read the shadow table, 0 outside the calibration entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tbl_rdata_r <= '0;
@@ -237,7 +271,7 @@ module tct_link_rx
       align_count_r <= '0;
       align_snap_r  <= '0;
     end else begin
-      align_count_r <= (i_mon_clear ? '0 : align_count_r) + COUNTER_W'(rel_valid_r && rel_err_r);
+      align_count_r <= (i_mon_clear ? '0 : align_count_r) + COUNTER_W'(o_rel_valid && o_rel_err);
       if (i_mon_snapshot) begin
         align_snap_r <= align_count_r;
       end
@@ -272,11 +306,11 @@ module tct_link_rx
   end
 
   // Drive the outputs
-  assign o_rel_valid = rel_valid_r;
-  assign o_rel_frame = rel_frame_r;
+  assign o_rel_valid = rel_valid_r[MAP_DELAY-1];
+  assign o_rel_frame = rel_frame_r[MAP_DELAY-1];
   assign o_rel_aux = rel_aux_r;
   assign o_rel_link_err = lane_err;
-  assign o_rel_err = rel_err_r;
+  assign o_rel_err = |lane_err;
   assign o_tbl_rdata = tbl_rdata_r;
   assign o_mon_rdata = mon_rdata_r;
 
@@ -286,13 +320,9 @@ module tct_link_rx
 
   default disable iff (!i_rst_n);
 
-  // The frame error is the OR of the link errors
-  a_rel_err_or :
-  assert property (rel_valid_r |-> rel_err_r == |lane_err);
-
-  // The released slot is among the cleared ones
+  // The released frame is among the cleared ones
   a_clear_release :
-  assert property (i_rel_valid |=> clear_slots_r[$past(i_rel_frame[SLOT_W-1:0])]);
+  assert property (i_rel_valid |=> clear_slots_r[$past(i_rel_frame[LFRAME_W-1:0])]);
 
   // R only moves at a release or at the sync
   a_next_moves :
@@ -302,8 +332,22 @@ module tct_link_rx
       i_rel_valid
   ) || i_rel_valid);
 
+  // The write pointer of the plan never falls behind the release pointer
+  a_plan_ahead :
+  assert property (i_synced && $past(i_synced) |-> $signed(i_plan_open - i_rel_next) >= 0);
+
+  // The map leaves in the second cycle of a frame, three cycles after the release
+  a_map_delay :
+  assert property (i_rel_valid |-> ##MAP_DELAY o_rel_valid && (o_rel_frame == $past(
+      i_rel_frame, MAP_DELAY
+  )));
+
+  // A realignment comes with a commit, whose frame stays put until the flush
+  a_realign_commit :
+  assert property (i_realign |-> i_commit_pending ##1 $stable(i_commit_frame) [* FLUSH_DELAY]);
+
   a_release_known :
-  assert property (!$isunknown({i_rel_valid, i_synced, i_tbl_we}));
+  assert property (!$isunknown({i_rel_valid, i_synced, i_tbl_we, i_realign}));
 `endif
 
 endmodule

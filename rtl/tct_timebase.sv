@@ -24,11 +24,18 @@ module tct_timebase
     output logic                    o_rel_valid,
     output frame_t                  o_rel_frame,
     output frame_t                  o_rel_next,
+    output frame_t                  o_plan_open,
+    output logic                    o_realign,
     output logic   [   ALIGN_W-1:0] o_align_delay,
     output logic   [APB_DATA_W-1:0] o_mon_rdata
 );
 
   localparam logic [ALIGN_W-1:0] ALIGN_DELAY_RESET = ALIGN_W'(48);
+
+  // Releases are planned this many cycles ahead, so that the link checkers see the release pointer
+  // as it will stand when a record reaches the link buffer
+  localparam int PLAN_LEAD = LINK_WRITE_CYCLES;
+  localparam int PLAN_FRAMES = PLAN_LEAD / 2;
   localparam logic [APB_ADDR_W-1:0] MON_SYNC_MISMATCH = MON_TIMEBASE_BASE;
   localparam logic [APB_ADDR_W-1:0] MON_RELEASED = MON_TIMEBASE_BASE + APB_ADDR_W'(4);
 
@@ -50,6 +57,18 @@ module tct_timebase
   frame_t                  rel_next_nxt;
   logic   [   ALIGN_W-1:0] align_delay_r;
   logic   [   ALIGN_W-1:0] align_delay_nxt;
+  logic                    plan_valid_r;
+  logic                    plan_valid_nxt;
+  frame_t                  plan_frame_r;
+  frame_t                  plan_frame_nxt;
+  frame_t                  plan_next_r;
+  frame_t                  plan_next_nxt;
+  logic   [   ALIGN_W-1:0] plan_align_r;
+  logic   [   ALIGN_W-1:0] plan_align_nxt;
+  logic                    realign_r;
+  logic                    realign_nxt;
+  logic   [ PLAN_LEAD-2:0] lead_valid_r;
+  frame_t [ PLAN_LEAD-2:0] lead_frame_r;
   logic   [ COUNTER_W-1:0] mismatch_count_r;
   logic   [ COUNTER_W-1:0] mismatch_count_nxt;
   logic   [ COUNTER_W-1:0] mismatch_snap_r;
@@ -65,16 +84,20 @@ module tct_timebase
   frame_t                  due_ahead;
   frame_t                  commit_gap;
   logic                    commit_due;
+  frame_t                  plan_commit_gap;
+  logic                    plan_commit_due;
 
   // Classify the sync pulse
   assign sync_taken = i_sync_valid && !synced_r;
   assign sync_mismatch = i_sync_valid && synced_r && (phase_r || (frame_r != i_sync_frame));
 
-  // Find the frame due at the next phase 0
-  assign due_frame = frame_r + FRAME_W'(1) - FRAME_W'(align_delay_r);
-  assign due_ahead = due_frame - rel_next_r;
+  // Find the frame due at the phase 0 that comes PLAN_LEAD cycles after the next one
+  assign due_frame = frame_r + FRAME_W'(1 + PLAN_FRAMES) - FRAME_W'(plan_align_r);
+  assign due_ahead = due_frame - plan_next_r;
 
-  // Take the new delay with the release of frame C or a later one
+  // Take the new delay with the release of frame C or a later one, in the plan and at the release
+  assign plan_commit_gap = plan_frame_r - i_commit_frame;
+  assign plan_commit_due = plan_valid_r && i_commit_pending && !plan_commit_gap[FRAME_W-1];
   assign commit_gap = rel_frame_r - i_commit_frame;
   assign commit_due = rel_valid_r && i_commit_pending && !commit_gap[FRAME_W-1];
 
@@ -85,7 +108,12 @@ module tct_timebase
     synced_nxt = synced_r;
     sync_frame_nxt = sync_frame_r;
     mismatch_nxt = sync_mismatch;
-    rel_valid_nxt = 1'b0;
+    plan_valid_nxt = 1'b0;
+    plan_frame_nxt = plan_frame_r;
+    plan_next_nxt = plan_next_r;
+    plan_align_nxt = plan_align_r;
+    realign_nxt = 1'b0;
+    rel_valid_nxt = lead_valid_r[PLAN_LEAD-2];
     rel_frame_nxt = rel_frame_r;
     rel_next_nxt = rel_next_r;
     align_delay_nxt = align_delay_r;
@@ -96,15 +124,31 @@ module tct_timebase
       frame_nxt = i_sync_frame;
       synced_nxt = 1'b1;
       sync_frame_nxt = i_sync_frame;
+      plan_next_nxt = i_sync_frame;
       rel_next_nxt = i_sync_frame;
     end
 
-    // Release at most one frame per frame period. A raised delay pauses releases and a lowered
-    // one passes frames, which are never released.
+    // Plan at most one release per frame period. A raised delay pauses releases and a lowered one
+    // passes frames, which are never released.
     if (synced_r && phase_r && !due_ahead[FRAME_W-1]) begin
-      rel_valid_nxt = 1'b1;
-      rel_frame_nxt = due_frame;
-      rel_next_nxt  = due_frame;
+      plan_valid_nxt = 1'b1;
+      plan_frame_nxt = due_frame;
+      plan_next_nxt  = due_frame;
+    end
+
+    if (plan_valid_r) begin
+      plan_next_nxt = plan_frame_r + FRAME_W'(1);
+    end
+
+    if (plan_commit_due) begin
+      plan_align_nxt = i_cfg.run.align_delay;
+      realign_nxt = i_cfg.run.align_delay != plan_align_r;
+    end
+
+    // Release the planned frame PLAN_LEAD cycles later
+    if (lead_valid_r[PLAN_LEAD-2]) begin
+      rel_frame_nxt = lead_frame_r[PLAN_LEAD-2];
+      rel_next_nxt  = lead_frame_r[PLAN_LEAD-2];
     end
 
     if (rel_valid_r) begin
@@ -139,6 +183,13 @@ module tct_timebase
       synced_r <= 1'b0;
       sync_frame_r <= '0;
       mismatch_r <= 1'b0;
+      plan_valid_r <= 1'b0;
+      plan_frame_r <= '0;
+      plan_next_r <= '0;
+      plan_align_r <= ALIGN_DELAY_RESET;
+      realign_r <= 1'b0;
+      lead_valid_r <= '0;
+      lead_frame_r <= '0;
       rel_valid_r <= 1'b0;
       rel_frame_r <= '0;
       rel_next_r <= '0;
@@ -154,6 +205,13 @@ module tct_timebase
       synced_r <= synced_nxt;
       sync_frame_r <= sync_frame_nxt;
       mismatch_r <= mismatch_nxt;
+      plan_valid_r <= plan_valid_nxt;
+      plan_frame_r <= plan_frame_nxt;
+      plan_next_r <= plan_next_nxt;
+      plan_align_r <= plan_align_nxt;
+      realign_r <= realign_nxt;
+      lead_valid_r <= {lead_valid_r[PLAN_LEAD-3:0], plan_valid_r};
+      lead_frame_r <= {lead_frame_r[PLAN_LEAD-3:0], plan_frame_r};
       rel_valid_r <= rel_valid_nxt;
       rel_frame_r <= rel_frame_nxt;
       rel_next_r <= rel_next_nxt;
@@ -177,6 +235,8 @@ module tct_timebase
   assign o_rel_valid = rel_valid_r;
   assign o_rel_frame = rel_frame_r;
   assign o_rel_next = rel_next_r;
+  assign o_plan_open = plan_next_r + FRAME_W'(plan_valid_r);
+  assign o_realign = realign_r;
   assign o_align_delay = align_delay_r;
   assign o_mon_rdata = mon_rdata_r;
 
@@ -215,6 +275,29 @@ module tct_timebase
 
   a_counter_step :
   assert property (!i_mon_clear |=> released_count_r - $past(released_count_r) <= 1);
+
+  // Every release was planned PLAN_LEAD cycles before, with the same frame
+  a_release_planned :
+  assert property (rel_valid_r |-> $past(
+      plan_valid_r, PLAN_LEAD
+  ) && ($past(
+      plan_frame_r, PLAN_LEAD
+  ) == rel_frame_r));
+
+  // The plan and the releases use the same delay for every frame
+  a_plan_delay :
+  assert property (plan_valid_r |-> ##PLAN_LEAD rel_valid_r && (rel_frame_r == $past(
+      plan_frame_r, PLAN_LEAD
+  )));
+
+  a_plan_spacing :
+  assert property (plan_valid_r |=> !plan_valid_r);
+
+  a_realign_at_plan :
+  assert property (realign_r |-> $past(plan_valid_r));
+
+  a_plan_lead_even :
+  assert property (PLAN_LEAD % 2 == 0 && PLAN_FRAMES < ALIGN_DELAY_MIN);
 `endif
 
 endmodule

@@ -1,24 +1,30 @@
--- Link reader pipeline
+-- Link checker, calibration and buffer pipeline
 
 const
-  WINDOW : 3;
-  AHEAD : 4;
+  EARLY : 1;
   DEPTH : 2;
-  STAGES : 4;
-  CLASSIFY : 1;
-  CALIBRATE : 2;
-  WRITE : 4;
+  WRITE : 3;
+  CALIBRATE_FIRST : 1;
+  CALIBRATE_LAST : 2;
+  LEAD : 4;
+  AHEAD : 4;
   HISTORY : 1;
-  HITS_HELD : 9;
+  JUMP : 1;
+  HITS_HELD : 5;
+
+  -- Rules of the checker, false shows the plan without them
+  MARK_BROKEN : true;
+  FLUSH_PIPELINE : true;
+  RELOCK_FLOOR : true;
 
 type
   Frame : -(HISTORY + 1) .. AHEAD - 1;
-  Physical : 0 .. WINDOW - 1;
+  Ahead : 0 .. AHEAD - 1;
 
   Entry : record
-    last : boolean;
     frame : Frame;
-    use_shadow : boolean;
+    closes : boolean;
+    use_new : boolean;
   end;
 
   Stage : record
@@ -26,40 +32,35 @@ type
     entry : Entry;
   end;
 
-  Slot : record
-    hit : boolean;
-    hit_frame : Frame;
-    seen : boolean;
-    last : boolean;
-  end;
-
 var
   phase : 0 .. 1;
-  base : Physical;
+  pause : 0 .. JUMP;
   buffer_count : 0 .. DEPTH;
   buffer : array [0 .. DEPTH - 1] of Entry;
-  pipe : array [1 .. STAGES] of Stage;
-  staging : array [Physical] of Slot;
+  pipe : array [1 .. WRITE] of Stage;
+
+  -- completion and marks per frame from R on
+  closed : array [Ahead] of boolean;
+  overflow_mark : array [Ahead] of boolean;
+
+  -- checker sequence
+  checker_frame : Frame;
+  checker_closed : boolean;
+  broken : boolean;
+  top : Frame;
 
   -- calibration tables and commit
   table_version : boolean;
   active_version : boolean;
   commit_pending : boolean;
-  commit_frame : Frame;
-
-  -- frame checker sequence
-  checker_frame : Frame;
-  checker_closed : boolean;
+  commit_frame : -(HISTORY + 1) .. LEAD;
+  realigned : boolean;
 
   -- observers
   relocked : boolean;
   outstanding : 0 .. HITS_HELD;
+  lost : array [Ahead] of boolean;
   marked : array [1 .. HISTORY] of boolean;
-
-function physical_of(frame : Frame) : Physical;
-begin
-  return (base + frame + WINDOW * (HISTORY + 1)) % WINDOW;
-end;
 
 function expected_version(frame : Frame) : boolean;
 begin
@@ -73,216 +74,318 @@ function hits_held() : 0 .. HITS_HELD;
 var
   count : 0 .. HITS_HELD;
 begin
-  count := 0;
-  for index := 0 to DEPTH - 1 do
-    if index < buffer_count then
-      count := count + 1;
-    endif;
-  endfor;
-  for stage := 1 to STAGES do
+  count := buffer_count;
+  for stage := 1 to WRITE do
     if pipe[stage].valid then
-      count := count + 1;
-    endif;
-  endfor;
-  for slot : Physical do
-    if staging[slot].hit then
       count := count + 1;
     endif;
   endfor;
   return count;
 end;
 
-procedure count_drop(entry : Entry; late : boolean);
+function pipe_count() : 0 .. WRITE;
+var
+  count : 0 .. WRITE;
 begin
-  outstanding := outstanding - 1;
+  count := 0;
+  for stage := 1 to WRITE do
+    if pipe[stage].valid then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
 
-  -- A late record belongs to a frame marked at its release, unless a relock
-  -- let the frame be sent again.
-  if late & !relocked & entry.frame >= -HISTORY then
-    assert marked[-entry.frame] "late record in a frame released without a mark";
+-- Releases that happen before a record checked now reaches the buffer
+function releases_before_write() : 0 .. WRITE;
+var
+  count : 0 .. WRITE;
+  held : 0 .. JUMP;
+begin
+  count := 0;
+  held := pause;
+  for k := 1 to WRITE do
+    if (phase + k) % 2 = 0 then
+      if held > 0 then
+        held := held - 1;
+      else
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- A relock resends frames, so losses are followed only before it
+procedure note_loss(frame : Frame);
+begin
+  if relocked then
+    return;
+  endif;
+  if frame >= 0 then
+    lost[frame] := true;
+  elsif frame >= -HISTORY then
+    assert marked[-frame] "record lost in a frame released without a mark";
   endif;
 end;
 
--- check the table copy that a stage reads
-procedure check_table(stage : 1 .. STAGES);
+procedure drop(frame : Frame; counts_as_loss : boolean);
+begin
+  outstanding := outstanding - 1;
+  if counts_as_loss then
+    note_loss(frame);
+  endif;
+end;
+
+procedure check_table(stage : 1 .. WRITE);
 var
   version : boolean;
 begin
-  if pipe[stage].valid then
-    if pipe[stage].entry.frame >= 0 then
-      if pipe[stage].entry.use_shadow then
-        version := table_version;
+  if pipe[stage].valid & pipe[stage].entry.frame >= 0 then
+    if pipe[stage].entry.use_new then
+      version := table_version;
+    else
+      version := active_version;
+    endif;
+    assert version = expected_version(pipe[stage].entry.frame)
+      "hit calibrated with the table of another frame";
+  endif;
+end;
+
+procedure shift_frames(step : 1 .. JUMP + 1);
+begin
+  for index := 0 to DEPTH - 1 do
+    if index < buffer_count then
+      if buffer[index].frame - step >= -(HISTORY + 1) then
+        buffer[index].frame := buffer[index].frame - step;
       else
-        version := active_version;
+        buffer[index].frame := -(HISTORY + 1);
       endif;
-      assert version = expected_version(pipe[stage].entry.frame)
-        "record calibrated with the table of another frame";
+    endif;
+  endfor;
+  for stage := 1 to WRITE do
+    if pipe[stage].valid then
+      if pipe[stage].entry.frame - step >= -(HISTORY + 1) then
+        pipe[stage].entry.frame := pipe[stage].entry.frame - step;
+      else
+        pipe[stage].entry.frame := -(HISTORY + 1);
+      endif;
+    endif;
+  endfor;
+  if !isundefined(checker_frame) then
+    if checker_frame - step >= -(HISTORY + 1) then
+      checker_frame := checker_frame - step;
+    else
+      checker_frame := -(HISTORY + 1);
+    endif;
+  endif;
+  if !isundefined(top) then
+    if top - step >= -(HISTORY + 1) then
+      top := top - step;
+    else
+      top := -(HISTORY + 1);
+    endif;
+  endif;
+  for frame : Ahead do
+    if frame + step <= AHEAD - 1 then
+      closed[frame] := closed[frame + step];
+      overflow_mark[frame] := overflow_mark[frame + step];
+      lost[frame] := lost[frame + step];
+    else
+      closed[frame] := false;
+      overflow_mark[frame] := false;
+      lost[frame] := false;
+    endif;
+  endfor;
+end;
+
+procedure advance_commit(step : 1 .. JUMP + 1);
+begin
+  if commit_pending then
+    if commit_frame - step < 0 then
+      active_version := table_version;
+    endif;
+    if commit_frame - step < -1 then
+      commit_pending := false;
+      undefine commit_frame;
+    else
+      commit_frame := commit_frame - step;
     endif;
   endif;
 end;
 
-procedure release();
+-- Read frame 0 from the head and free its entries
+procedure read_frame();
 var
-  slot : Physical;
   was_marked : boolean;
   age : 1 .. HISTORY;
 begin
-  slot := base;
-
-  -- mark the frame and retire its hits
-  was_marked := !staging[slot].seen | !staging[slot].last;
-  if staging[slot].hit then
-    assert staging[slot].hit_frame = 0 "hit released in another frame";
+  while buffer_count > 0 & buffer[0].frame = 0 do
     outstanding := outstanding - 1;
+    for index := 0 to DEPTH - 2 do
+      buffer[index] := buffer[index + 1];
+    endfor;
+    buffer_count := buffer_count - 1;
+    undefine buffer[buffer_count];
+  end;
+  if buffer_count > 0 then
+    assert buffer[0].frame > 0 "buffer head holds a frame before the released one";
   endif;
+
+  was_marked := !closed[0] | overflow_mark[0];
+  assert !lost[0] | was_marked "frame that lost a hit released complete and unmarked";
   age := HISTORY;
   while age > 1 do
     marked[age] := marked[age - 1];
     age := age - 1;
   end;
   marked[1] := was_marked;
+end;
 
-  staging[slot].hit := false;
-  undefine staging[slot].hit_frame;
-  staging[slot].seen := false;
-  staging[slot].last := false;
-  base := (base + 1) % WINDOW;
-
-  -- Copy the new table when the commit frame leaves. The shadow stays
-  -- locked for one more frame, until every record that chose it has left
-  -- the calibration stages.
-  if commit_pending then
-    if commit_frame = -1 then
-      commit_pending := false;
-      undefine commit_frame;
-    else
-      if commit_frame = 0 then
-        active_version := table_version;
-      endif;
-      commit_frame := commit_frame - 1;
-    endif;
-  endif;
-
-  -- age every frame held, saturating below the mark history
+procedure flush();
+begin
   for index := 0 to DEPTH - 1 do
     if index < buffer_count then
-      if buffer[index].frame > -(HISTORY + 1) then
-        buffer[index].frame := buffer[index].frame - 1;
-      endif;
+      drop(buffer[index].frame, true);
     endif;
   endfor;
-  for stage := 1 to STAGES do
-    if pipe[stage].valid then
-      if pipe[stage].entry.frame > -(HISTORY + 1) then
-        pipe[stage].entry.frame := pipe[stage].entry.frame - 1;
+  buffer_count := 0;
+  undefine buffer;
+  if FLUSH_PIPELINE then
+    for stage := 1 to WRITE do
+      if pipe[stage].valid then
+        drop(pipe[stage].entry.frame, true);
+        pipe[stage].valid := false;
+        undefine pipe[stage].entry;
       endif;
-    endif;
-  endfor;
-  for other : Physical do
-    if staging[other].hit then
-      if staging[other].hit_frame > -(HISTORY + 1) then
-        staging[other].hit_frame := staging[other].hit_frame - 1;
-      endif;
-    endif;
-  endfor;
-  if !isundefined(checker_frame) then
-    if checker_frame > -(HISTORY + 1) then
-      checker_frame := checker_frame - 1;
-    endif;
+    endfor;
   endif;
+  for frame : Ahead do
+    closed[frame] := false;
+  endfor;
+  if MARK_BROKEN then
+    broken := true;
+  endif;
+end;
+
+procedure release(realign : 0 .. 2);
+begin
+  if realign = 1 then
+    -- lowered delay, frames 0 .. JUMP - 1 are never released
+    flush();
+    realigned := true;
+    for frame := 0 to JUMP - 1 do
+      lost[frame] := false;
+    endfor;
+    shift_frames(JUMP);
+    advance_commit(JUMP);
+  elsif realign = 2 then
+    -- raised delay, releases pause
+    flush();
+    realigned := true;
+    pause := JUMP;
+  endif;
+
+  if pause > 0 then
+    pause := pause - 1;
+    return;
+  endif;
+  read_frame();
+  shift_frames(1);
+  advance_commit(1);
 end;
 
 procedure write(entry : Entry);
-var
-  slot : Physical;
 begin
-  -- check the frame against the release again
-  if entry.frame < 0 then
-    count_drop(entry, true);
-    return;
+  assert entry.frame >= 0 "hit written at or after the release of its frame";
+  assert entry.frame <= EARLY "hit written beyond the early limit";
+  if buffer_count > 0 then
+    assert buffer[buffer_count - 1].frame <= entry.frame "buffer out of frame order";
   endif;
-
-  slot := physical_of(entry.frame);
-  if staging[slot].hit then
-    count_drop(entry, false);
-  else
-    staging[slot].hit := true;
-    staging[slot].hit_frame := entry.frame;
-  endif;
-  staging[slot].seen := true;
-  if entry.last then
-    staging[slot].last := true;
+  assert buffer_count < DEPTH "write to a full buffer";
+  buffer[buffer_count] := entry;
+  buffer_count := buffer_count + 1;
+  if entry.closes & entry.frame >= 0 then
+    closed[entry.frame] := true;
   endif;
 end;
 
-procedure pop();
+-- Classify an arriving hit against R as it will stand at the write
+procedure check(frame : Frame; last : boolean);
 var
+  at_write : Frame;
   entry : Entry;
 begin
-  pipe[1].valid := false;
-  undefine pipe[1].entry;
-  if buffer_count = 0 then
-    return;
+  outstanding := outstanding + 1;
+  if isundefined(checker_frame) | frame != checker_frame then
+    broken := false;
   endif;
-  if buffer[0].frame >= WINDOW then
-    return;
+  checker_frame := frame;
+  checker_closed := last;
+
+  at_write := frame - releases_before_write();
+  if RELOCK_FLOOR & !isundefined(top) & frame < top then
+    -- the frame was sent before the relock, so the record repeats it
+    drop(frame, false);
+  elsif at_write < 0 then
+    drop(frame, true);
+    broken := true;
+  elsif at_write > EARLY then
+    drop(frame, true);
+    broken := true;
+  elsif hits_held() >= DEPTH then
+    drop(frame, true);
+    broken := true;
+    if frame >= 0 then
+      overflow_mark[frame] := true;
+    endif;
+  else
+    entry.frame := frame;
+    entry.closes := last & (!MARK_BROKEN | !broken);
+    entry.use_new := commit_pending & commit_frame >= 0 & frame >= commit_frame;
+    pipe[1].valid := true;
+    pipe[1].entry := entry;
+    top := frame;
   endif;
-
-  entry := buffer[0];
-  for index := 0 to DEPTH - 2 do
-    buffer[index] := buffer[index + 1];
-  endfor;
-  buffer_count := buffer_count - 1;
-  undefine buffer[buffer_count];
-
-  if entry.frame < 0 then
-    count_drop(entry, true);
-    return;
-  endif;
-
-  -- Choose the table by the frame of each record, so that a record of an
-  -- earlier frame still in the pipeline, or read after a relock, keeps the
-  -- old table.
-  entry.use_shadow := commit_pending & commit_frame >= 0 & entry.frame >= commit_frame;
-
-  pipe[1].valid := true;
-  pipe[1].entry := entry;
 end;
 
-procedure cycle(push : boolean; last : boolean; frame : 0 .. AHEAD - 1; commit : boolean);
+procedure cycle(push : boolean; last : boolean; frame : Frame; commit : boolean;
+                realign : 0 .. 2);
 begin
   if phase = 0 then
-    release();
+    release(realign);
   endif;
 
-  -- stages that read the tables
-  check_table(CLASSIFY);
-  check_table(CALIBRATE);
+  check_table(CALIBRATE_FIRST);
+  check_table(CALIBRATE_LAST);
 
-  -- write, then move the pipeline on
   if pipe[WRITE].valid then
     write(pipe[WRITE].entry);
   endif;
-  for stage := STAGES to 2 by -1 do
+  for stage := WRITE to 2 by -1 do
     pipe[stage] := pipe[stage - 1];
   endfor;
-  pop();
+  pipe[1].valid := false;
+  undefine pipe[1].entry;
 
-  -- take a record from the frame checker
-  if push & buffer_count < DEPTH then
-    buffer[buffer_count].last := last;
-    buffer[buffer_count].frame := frame;
-    undefine buffer[buffer_count].use_shadow;
-    buffer_count := buffer_count + 1;
-    outstanding := outstanding + 1;
-    checker_frame := frame;
-    checker_closed := last;
+  if push then
+    check(frame, last);
   endif;
 
   if commit & !commit_pending then
+    for stage := 1 to WRITE do
+      if pipe[stage].valid then
+        assert pipe[stage].entry.frame < LEAD "hit of frame C checked before its commit";
+      endif;
+    endfor;
+    for index := 0 to DEPTH - 1 do
+      if index < buffer_count then
+        assert buffer[index].frame < LEAD "hit of frame C stored before its commit";
+      endif;
+    endfor;
     table_version := !table_version;
     commit_pending := true;
-    commit_frame := WINDOW;
+    commit_frame := LEAD;
   endif;
 
   phase := 1 - phase;
@@ -291,77 +394,79 @@ end;
 startstate "reset"
 begin
   phase := 0;
-  base := 0;
+  pause := 0;
   buffer_count := 0;
   undefine buffer;
-  for stage := 1 to STAGES do
+  for stage := 1 to WRITE do
     pipe[stage].valid := false;
     undefine pipe[stage].entry;
   endfor;
-  for slot : Physical do
-    staging[slot].hit := false;
-    undefine staging[slot].hit_frame;
-    staging[slot].seen := false;
-    staging[slot].last := false;
+  for frame : Ahead do
+    closed[frame] := false;
+    overflow_mark[frame] := false;
+    lost[frame] := false;
   endfor;
+  undefine checker_frame;
+  undefine checker_closed;
+  broken := false;
+  undefine top;
   table_version := false;
   active_version := false;
   commit_pending := false;
   undefine commit_frame;
-  undefine checker_frame;
-  undefine checker_closed;
+  realigned := false;
   relocked := false;
   outstanding := 0;
-
-  -- frames before the first release need no mark
   for age := 1 to HISTORY do
     marked[age] := true;
   endfor;
 end;
 
-ruleset commit : boolean do
+ruleset commit : boolean; realign : 0 .. 2 do
   rule "idle cycle"
-    true
+    (realign = 0 | (phase = 0 & pause = 0 & !realigned))
   ==>
   begin
-    cycle(false, false, 0, commit);
+    cycle(false, false, 0, commit, realign);
   end;
 
-  -- The frame checker passes records in sequence. Every record is a hit on
-  -- one channel, since an empty record takes the path of a second hit.
+  -- Hits in frame order on distinct channels, up to one frame beyond the limit
   ruleset last : boolean; frame : 0 .. AHEAD - 1 do
-    rule "cycle with a record"
-      buffer_count < DEPTH
+    rule "cycle with a hit"
+      (realign = 0 | (phase = 0 & pause = 0 & !realigned))
       & (isundefined(checker_frame)
          | frame > checker_frame
          | (frame = checker_frame & !checker_closed))
     ==>
     begin
-      cycle(true, last, frame, commit);
+      cycle(true, last, frame, commit, realign);
     end;
 
-    -- A sync record can relock the link to an earlier frame once.
-    rule "cycle with a record after a relock"
-      buffer_count < DEPTH & !relocked
+    -- A sync record can relock the link to an earlier frame once
+    rule "cycle with a hit after a relock"
+      realign = 0 & !relocked & !isundefined(checker_frame) & frame <= checker_frame
     ==>
     begin
       relocked := true;
-      cycle(true, last, frame, commit);
+      checker_closed := false;
+      for held : Ahead do
+        lost[held] := false;
+      endfor;
+      cycle(true, last, frame, commit, realign);
     end;
   endruleset;
 endruleset;
 
-invariant "every hit is held, released or counted"
+invariant "every hit is held or dropped"
   outstanding = hits_held();
-
-invariant "staged hits belong to their slot"
-  forall slot : Physical do
-    staging[slot].hit
-      -> staging[slot].hit_frame >= 0 & physical_of(staging[slot].hit_frame) = slot
-  endforall;
 
 invariant "one table outside a commit"
   commit_pending | active_version = table_version;
 
-liveness "pipeline drains"
-  buffer_count = 0 & forall stage : 1 .. STAGES do !pipe[stage].valid endforall;
+invariant "buffer in frame order"
+  forall index : 0 .. DEPTH - 2 do
+    index + 1 < buffer_count -> buffer[index].frame <= buffer[index + 1].frame
+  endforall;
+
+liveness "buffer drains"
+  buffer_count = 0 & forall stage : 1 .. WRITE do !pipe[stage].valid endforall;

@@ -4,6 +4,8 @@
 ../../../rtl/tct_ram_1p.sv
 ../../../rtl/tct_ram_1r1w.sv
 ../../../rtl/tct_timebase.sv
+../../../rtl/tct_csr_shadow.sv
+../../../rtl/tct_csr_sources.sv
 ../../../rtl/tct_csr.sv
 ../../../rtl/tct_seed_history.sv
 ../../../rtl/tct_seed_time.sv

@@ -122,6 +122,8 @@ module tb_tct_commit_drop;
       .i_evt_late      (1'b0),
       .i_evt_l1a_drop  (1'b0),
       .i_evt_trunc     (1'b0),
+      .i_src_valid     (1'b0),
+      .i_src           ('0),
       .o_cfg           (cfg),
       .o_commit_pending(pending),
       .o_commit_frame  (commit_frame),
@@ -132,7 +134,8 @@ module tb_tct_commit_drop;
       .o_tbl_raddr     (tbl_raddr),
       .o_mon_snapshot  (mon_snapshot),
       .o_mon_clear     (mon_clear),
-      .o_mon_addr      (mon_addr)
+      .o_mon_addr      (mon_addr),
+      .o_mon_read      ()
   );
 
   // Delay releases by one cycle, as the link receiver does
@@ -174,6 +177,13 @@ module tb_tct_commit_drop;
       .i_single_frame  ('0),
       .i_single_top    (1'b0),
       .i_single_fire   ('0),
+      .i_pair_valid    (1'b0),
+      .i_pair_frame    ('0),
+      .i_pair_fire     ('0),
+      .i_mc_valid      (1'b0),
+      .i_mc_frame      ('0),
+      .i_mult_fire     (1'b0),
+      .i_calib_fire    ('0),
       .i_cfg           (cfg),
       .i_commit_pending(pending),
       .i_commit_frame  (commit_frame),
@@ -186,6 +196,8 @@ module tb_tct_commit_drop;
       .o_trig_frame    (trig_frame),
       .o_trig_late     (trig_late),
       .o_late_event    (late_event),
+      .o_source_valid  (),
+      .o_source        (),
       .o_mon_rdata     (trig_mon)
   );
 

@@ -5,96 +5,104 @@ module tb_tct_link_rx;
   import tct_pkg::*;
   import tct_link_model_pkg::*;
 
-  localparam int TABLE_ADDR_W = 11;
   localparam int MAX_REPORTS = 40;
   localparam int DEFAULT_ALIGN = 48;
-  localparam int LATE_LIMIT = 2;
+  localparam int LATE_LIMIT = 3;
 
-  logic                                    clk = 1'b0;
-  logic                                    rst_n = 1'b0;
-  logic                                    sync_valid = 1'b0;
-  frame_t                                  sync_frame = '0;
-  cfg_t                                    cfg;
-  logic                                    commit_pending = 1'b0;
-  frame_t                                  commit_frame = '0;
-  logic                                    mon_snapshot = 1'b0;
-  logic                                    mon_clear = 1'b0;
-  logic      [  APB_ADDR_W-1:0]            mon_addr = '0;
-  logic      [   NUM_LINKS-1:0]            link_valid = '0;
-  logic      [   NUM_LINKS-1:0][     31:0] link_data = '0;
-  logic                                    tbl_we = 1'b0;
-  logic      [TABLE_ADDR_W-1:0]            tbl_addr = '0;
-  logic      [  APB_DATA_W-1:0]            tbl_wdata = '0;
-  logic      [TABLE_ADDR_W-1:0]            tbl_raddr = '0;
-  logic      [  APB_DATA_W-1:0]            tbl_rdata;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic                                   sync_valid = 1'b0;
+  frame_t                                 sync_frame = '0;
+  cfg_t                                   cfg;
+  logic                                   commit_pending = 1'b0;
+  frame_t                                 commit_frame = '0;
+  logic                                   mon_snapshot = 1'b0;
+  logic                                   mon_clear = 1'b0;
+  logic      [ APB_ADDR_W-1:0]            mon_addr = '0;
+  logic      [  NUM_LINKS-1:0]            link_valid = '0;
+  logic      [  NUM_LINKS-1:0][     31:0] link_data = '0;
+  logic                                   tbl_we = 1'b0;
+  logic      [TBL_INDEX_W-1:0]            tbl_addr = '0;
+  logic      [ APB_DATA_W-1:0]            tbl_wdata = '0;
+  logic      [TBL_INDEX_W-1:0]            tbl_raddr = '0;
+  logic      [ APB_DATA_W-1:0]            tbl_rdata;
 
-  logic                                    phase;
-  frame_t                                  counter;
-  logic                                    synced;
-  frame_t                                  synced_frame;
-  logic                                    sync_mismatch;
-  logic                                    tb_rel_valid;
-  frame_t                                  tb_rel_frame;
-  frame_t                                  tb_rel_next;
-  logic      [     ALIGN_W-1:0]            align_delay;
-  logic      [  APB_DATA_W-1:0]            tb_mon_rdata;
+  logic                                   phase;
+  frame_t                                 counter;
+  logic                                   synced;
+  frame_t                                 synced_frame;
+  logic                                   sync_mismatch;
+  logic                                   tb_rel_valid;
+  frame_t                                 tb_rel_frame;
+  frame_t                                 tb_rel_next;
+  frame_t                                 plan_open;
+  logic                                   realign;
+  logic      [    ALIGN_W-1:0]            align_delay;
+  logic      [ APB_DATA_W-1:0]            tb_mon_rdata;
 
-  logic                                    rel_valid;
-  frame_t                                  rel_frame;
-  energy_t   [   NUM_XTALS-1:0]            rel_energy;
-  energy_t   [   NUM_TILES-1:0]            rel_tile;
-  logic      [     NUM_AUX-1:0][RAW_W-1:0] rel_aux;
-  logic      [   NUM_LINKS-1:0]            rel_link_err;
-  logic                                    rel_err;
-  logic      [   NUM_LINKS-1:0]            link_locked;
-  logic      [  APB_DATA_W-1:0]            rx_mon_rdata;
+  logic                                   rel_valid;
+  frame_t                                 rel_frame;
+  energy_t   [  NUM_XTALS-1:0]            rel_energy;
+  energy_t   [  NUM_TILES-1:0]            rel_tile;
+  logic      [    NUM_AUX-1:0][RAW_W-1:0] rel_aux;
+  logic      [  NUM_LINKS-1:0]            rel_link_err;
+  logic                                   rel_err;
+  logic      [  NUM_LINKS-1:0]            link_locked;
+  logic      [ APB_DATA_W-1:0]            rx_mon_rdata;
 
-  link_model                               model;
-  int                                      passed = 0;
-  int                                      failed = 0;
-  int                                      reports = 0;
-  longint                                  cycle = 0;
+  link_model                              model;
+  int                                     passed = 0;
+  int                                     failed = 0;
+  int                                     reports = 0;
+  longint                                 cycle = 0;
 
   // Scheduled stimulus by cycle
-  longint                                  link_cycle                     [NUM_LINKS] [$];
-  logic      [            31:0]            link_word                      [NUM_LINKS] [$];
-  longint                                  link_free                      [NUM_LINKS];
-  int                                      sync_at                        [longint];
-  int                                      reset_at                       [longint];
-  logic      [            63:0]            write_at                       [longint];
-  int                                      read_at                        [longint];
-  logic      [             1:0]            snapshot_at                    [longint];
-  logic      [            63:0]            commit_at                      [longint];
-  int                                      mon_read_at                    [longint];
+  longint                                 link_cycle                     [NUM_LINKS] [$];
+  logic      [           31:0]            link_word                      [NUM_LINKS] [$];
+  longint                                 link_free                      [NUM_LINKS];
+  int                                     sync_at                        [longint];
+  int                                     reset_at                       [longint];
+  logic      [           63:0]            write_at                       [longint];
+  int                                     read_at                        [longint];
+  logic      [            1:0]            snapshot_at                    [longint];
+  logic      [           63:0]            commit_at                      [longint];
+  int                                     mon_read_at                    [longint];
 
   // Run state
-  bit                                      phase_known = 1'b0;
-  logic                                    last_phase;
-  int                                      reset_left = 0;
-  longint                                  hold_frame;
-  bit                                      hold_active = 1'b0;
-  int                                      output_lag = 0;
-  longint                                  mismatch_pulses = 0;
-  longint                                  snapshot_copy                  [longint];
-  bit                                      read_pending = 1'b0;
-  logic      [  APB_ADDR_W-1:0]            read_address;
-  bit                                      table_read_pending = 1'b0;
-  logic      [            31:0]            table_read_expected;
-  int                                      table_read_entry;
-  int                                      frames_checked = 0;
-  bit                                      release_flag                   [longint];
-  bit                                      release_alarm                  [longint];
-  int                                      watch_energy                   [longint];
+  bit                                     phase_known = 1'b0;
+  logic                                   last_phase;
+  int                                     reset_left = 0;
+  longint                                 hold_frame;
+  bit                                     hold_active = 1'b0;
+  int                                     output_lag = 0;
+  longint                                 mismatch_pulses = 0;
+  longint                                 snapshot_copy                  [longint];
+  longint                                 snapshot_cycle;
+  longint                                 snapshot_from;
+  bit                                     read_pending = 1'b0;
+  logic      [ APB_ADDR_W-1:0]            read_address;
+  bit                                     table_read_pending = 1'b0;
+  logic      [           31:0]            table_read_expected;
+  int                                     table_read_entry;
+  int                                     frames_checked = 0;
+  longint                                 last_released;
+  bit                                     last_released_known = 1'b0;
+  bit                                     release_flag                   [longint];
+  bit                                     release_alarm                  [longint];
+  int                                     watch_energy                   [longint];
+  int                                     planned_raw                    [longint];
 
   // Scenario timing
-  longint                                  scenario_start;
-  longint                                  sync_cycle;
-  longint                                  first_frame;
-  longint                                  commit_cycle;
-  longint                                  table_frame;
-  int                                      scenario_align = DEFAULT_ALIGN;
-  int                                      lead                           [NUM_LINKS];
-  int                                      credit                         [NUM_LINKS];
+  longint                                 scenario_start;
+  longint                                 sync_cycle;
+  longint                                 first_frame;
+  longint                                 commit_cycle;
+  longint                                 table_frame;
+  int                                     scenario_align = DEFAULT_ALIGN;
+  longint                                 align_frame                    [        $];
+  int                                     align_value                    [        $];
+  int                                     lead                           [NUM_LINKS];
+  int                                     credit                         [NUM_LINKS];
 
   always #5 clk = ~clk;
 
@@ -117,6 +125,8 @@ module tb_tct_link_rx;
       .o_rel_valid     (tb_rel_valid),
       .o_rel_frame     (tb_rel_frame),
       .o_rel_next      (tb_rel_next),
+      .o_plan_open     (plan_open),
+      .o_realign       (realign),
       .o_align_delay   (align_delay),
       .o_mon_rdata     (tb_mon_rdata)
   );
@@ -132,6 +142,8 @@ module tb_tct_link_rx;
       .i_rel_valid     (tb_rel_valid),
       .i_rel_frame     (tb_rel_frame),
       .i_rel_next      (tb_rel_next),
+      .i_plan_open     (plan_open),
+      .i_realign       (realign),
       .i_cfg           (cfg),
       .i_commit_pending(commit_pending),
       .i_commit_frame  (commit_frame),
@@ -191,13 +203,9 @@ module tb_tct_link_rx;
   // Released frame against the reference
   function automatic void check_release_output();
     frame_result expected;
-    int stored[NUM_LINKS];
-    bit link_err[NUM_LINKS];
     int lag;
     int wrong;
     string detail;
-    int expected_energy[NUM_XTALS];
-    int expected_tile[NUM_TILES];
 
     if (model.released.size() == 0) begin
       check(1'b0, $sformatf("released frame %0d with none expected", rel_frame));
@@ -213,45 +221,27 @@ module tb_tct_link_rx;
         ));
     check(rel_frame == frame_t'(expected.frame), $sformatf(
           "released frame %0d, expected %0d", rel_frame, frame_t'(expected.frame)));
+    check(!last_released_known || expected.frame > last_released, $sformatf(
+          "frame %0d released after frame %0d", expected.frame, last_released));
+    last_released = expected.frame;
+    last_released_known = 1'b1;
 
-    // Count the uncertain hits stored, which must be the first ones read
-    foreach (expected_energy[i]) expected_energy[i] = expected.energy[i];
-    foreach (expected_tile[i]) expected_tile[i] = expected.tile[i];
-    for (int l = 0; l < NUM_LINKS; l++) begin
-      stored[l] = 0;
-      for (int i = 0; i < expected.maybe[l].size(); i++) begin
-        maybe_hit hit;
-        int seen;
-        hit  = expected.maybe[l][i];
-        seen = hit.tile ? int'(rel_tile[hit.index]) : int'(rel_energy[hit.index]);
-        if (seen == hit.energy && stored[l] == i) begin
-          stored[l]++;
-          if (hit.tile) expected_tile[hit.index] = hit.energy;
-          else expected_energy[hit.index] = hit.energy;
-        end
-      end
-      if (expected.maybe[l].size() > 0) begin
-        $display("link rx: frame %0d link %0d stored %0d of %0d hits read near its release",
-                 expected.frame, l, stored[l], expected.maybe[l].size());
-      end
-    end
-
-    wrong  = 0;
+    wrong = 0;
     detail = "";
     for (int i = 0; i < NUM_XTALS; i++) begin
-      if (int'(rel_energy[i]) != expected_energy[i]) begin
+      if (int'(rel_energy[i]) != expected.energy[i]) begin
         if (wrong < 4) begin
           detail = {
-            detail, $sformatf(" crystal %0d %0d/%0d", i, rel_energy[i], expected_energy[i])
+            detail, $sformatf(" crystal %0d %0d/%0d", i, rel_energy[i], expected.energy[i])
           };
         end
         wrong++;
       end
     end
     for (int i = 0; i < NUM_TILES; i++) begin
-      if (int'(rel_tile[i]) != expected_tile[i]) begin
+      if (int'(rel_tile[i]) != expected.tile[i]) begin
         if (wrong < 4)
-          detail = {detail, $sformatf(" tile %0d %0d/%0d", i, rel_tile[i], expected_tile[i])};
+          detail = {detail, $sformatf(" tile %0d %0d/%0d", i, rel_tile[i], expected.tile[i])};
         wrong++;
       end
     end
@@ -265,12 +255,11 @@ module tb_tct_link_rx;
     check(wrong == 0, $sformatf(
           "frame %0d: %0d values differ (seen/expected):%s", expected.frame, wrong, detail));
 
-    model.account(expected, stored, cycle, link_err);
     wrong  = 0;
     detail = "";
     for (int l = 0; l < NUM_LINKS; l++) begin
-      if (rel_link_err[l] != link_err[l]) begin
-        detail = {detail, $sformatf(" link %0d %0d/%0d", l, rel_link_err[l], link_err[l])};
+      if (rel_link_err[l] != expected.link_err[l]) begin
+        detail = {detail, $sformatf(" link %0d %0d/%0d", l, rel_link_err[l], expected.link_err[l])};
         wrong++;
       end
     end
@@ -278,8 +267,8 @@ module tb_tct_link_rx;
           "frame %0d error flags differ (seen/expected):%s", expected.frame, detail));
     release_alarm[expected.frame] = 1'b0;
     for (int l = 0; l < NUM_LINKS; l++) begin
-      release_flag[link_key(expected.frame, l)] = link_err[l];
-      if (link_err[l]) release_alarm[expected.frame] = 1'b1;
+      release_flag[link_key(expected.frame, l)] = expected.link_err[l];
+      if (expected.link_err[l]) release_alarm[expected.frame] = 1'b1;
     end
     for (int i = 0; i < NUM_XTALS; i++) begin
       if (watch_energy.exists(expected.frame * NUM_XTALS + i)) begin
@@ -328,18 +317,24 @@ module tb_tct_link_rx;
 
   // Expected value of one monitor address from the snapshot copy
   function automatic longint snapshot_value(input logic [APB_ADDR_W-1:0] address);
+    int link;
+    int counter;
     if (snapshot_copy.exists(address)) return snapshot_copy[address];
+    if (address >= MON_LINK_BASE && address < MON_LINK_BASE + NUM_LINKS * MON_LINK_STRIDE) begin
+      link = int'(address - MON_LINK_BASE) / MON_LINK_STRIDE;
+      counter = (int'(address - MON_LINK_BASE) % MON_LINK_STRIDE) / 4;
+      if (counter < NUM_LINK_COUNTERS) begin
+        return model.count_between(link, counter, snapshot_from, snapshot_cycle);
+      end
+    end
     return 0;
   endfunction
 
   function automatic void take_snapshot(input bit clear);
     snapshot_copy.delete();
-    for (int l = 0; l < NUM_LINKS; l++) begin
-      for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
-        snapshot_copy[MON_LINK_BASE+l*MON_LINK_STRIDE+4*k] = model.count[l][k];
-      end
-    end
-    snapshot_copy[MON_TIMEBASE_BASE]   = model.mismatch_count;
+    snapshot_cycle = cycle;
+    snapshot_from = model.clear_cycle;
+    snapshot_copy[MON_TIMEBASE_BASE] = model.mismatch_count;
     snapshot_copy[MON_TIMEBASE_BASE+4] = model.released_count;
     snapshot_copy[MON_TIMEBASE_BASE+8] = model.align_error_count;
     if (cycle - model.last_event_cycle <= QUIET_CYCLES) begin
@@ -349,12 +344,10 @@ module tb_tct_link_rx;
                            cycle - model.last_event_cycle
                            ));
     end
-    model.quiet_from  = cycle;
+    model.quiet_from  = cycle - QUIET_CYCLES;
     model.quiet_until = cycle + QUIET_CYCLES;
     if (clear) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        for (int k = 0; k < NUM_LINK_COUNTERS; k++) model.count[l][k] = 0;
-      end
+      model.clear_cycle = cycle;
       model.mismatch_count = 0;
       model.released_count = 0;
       model.align_error_count = 0;
@@ -383,6 +376,7 @@ module tb_tct_link_rx;
       table_read_pending = 1'b0;
       mismatch_pulses = 0;
       output_lag = 0;
+      last_released_known = 1'b0;
     end
     if (reset_left > 0) begin
       phase_known = 1'b0;
@@ -447,7 +441,7 @@ module tb_tct_link_rx;
             ));
       table_read_pending = 1'b0;
     end
-    model.step_read(cycle);
+    model.step_check(cycle);
 
     // Inputs of this cycle
     if (!hold_active) commit_pending = 1'b0;
@@ -457,13 +451,14 @@ module tb_tct_link_rx;
       model.sync_pulse(cycle, sync_frame);
     end
     if (write_at.exists(cycle)) begin
+      check(!hold_active, "table written while a commit is pending");
       tbl_we = 1'b1;
-      tbl_addr = TABLE_ADDR_W'(write_at[cycle][63:32]);
+      tbl_addr = TBL_INDEX_W'(write_at[cycle][63:32]);
       tbl_wdata = write_at[cycle][31:0];
       model.table_write(int'(write_at[cycle][63:32]), write_at[cycle][31:0]);
     end
     if (read_at.exists(cycle)) begin
-      tbl_raddr = TABLE_ADDR_W'(read_at[cycle]);
+      tbl_raddr = TBL_INDEX_W'(read_at[cycle]);
       table_read_pending = 1'b1;
       table_read_entry = read_at[cycle];
       table_read_expected = model.shadow[read_at[cycle]];
@@ -532,13 +527,22 @@ module tb_tct_link_rx;
     end
   endfunction
 
+  // Release cycle of a frame under the ALIGN_DELAY commits planned so far
   function automatic longint rel_cycle(input longint frame);
-    return sync_cycle + 2 * (frame - first_frame + scenario_align);
+    int delay;
+    delay = scenario_align;
+    foreach (align_frame[i]) if (frame > align_frame[i]) delay = align_value[i];
+    return sync_cycle + 2 * (frame - first_frame + delay);
   endfunction
 
-  function automatic longint window_cycle(input longint frame);
-    return rel_cycle(frame - STAGE_FRAMES);
+  function automatic longint early_cycle(input longint frame);
+    return rel_cycle(frame - LINK_EARLY_LIMIT - 1) - WRITE_DELAY;
   endfunction
+
+  function automatic longint latest_cycle(input longint frame);
+    return rel_cycle(frame) - WRITE_DELAY - 1;
+  endfunction
+
 
   function automatic longint counter_cycle(input longint frame);
     return sync_cycle + 2 * (frame - first_frame);
@@ -658,10 +662,12 @@ module tb_tct_link_rx;
       link_free[l] = base;
       credit[l] = 4;
     end
-    model.relaxed.delete();
+    align_frame.delete();
+    align_value.delete();
     release_flag.delete();
     release_alarm.delete();
     watch_energy.delete();
+    planned_raw.delete();
     reset_at[base] = 4;
     plan_setup(base + 4, frame, nsamples, special_table);
     run_until(base);
@@ -688,6 +694,7 @@ module tb_tct_link_rx;
     while ((cycle - sync_cycle) % 2 != 0) run_cycle();
     snapshot_at[cycle] = {clear, 1'b1};
     run_cycle();
+    run_until(cycle + WRITE_DELAY + 2);
     for (int l = 0; l < NUM_LINKS; l++) begin
       check(link_locked[l] == model.locked[l], $sformatf(
             "link %0d locked %0d, expected %0d", l, link_locked[l], model.locked[l]));
@@ -741,8 +748,10 @@ module tb_tct_link_rx;
 
   // R in a phase-1 cycle under the scenario ALIGN_DELAY
   function automatic longint rel_next_at(input longint at);
-    if (at < sync_cycle + 2 * scenario_align) return first_frame;
-    return first_frame + (at - sync_cycle - 2 * scenario_align) / 2 + 1;
+    longint frame;
+    frame = first_frame;
+    while (rel_cycle(frame) < at) frame++;
+    return frame;
   endfunction
 
   // Request a commit in the first phase-1 cycle at or after a given cycle
@@ -751,6 +760,8 @@ module tb_tct_link_rx;
     if ((at - sync_cycle) % 2 == 0) at++;
     frame_c = rel_next_at(at) + COMMIT_LEAD;
     commit_at[at] = {32'(frame_c), 16'(nsamples), 16'(align)};
+    align_frame.push_back(frame_c);
+    align_value.push_back(align);
     return frame_c;
   endfunction
 
@@ -782,130 +793,6 @@ module tb_tct_link_rx;
       end
     end
     plan_tail(last + 1, last + 90, 20);
-    finish_scenario(rel_cycle(last + 16));
-  endtask
-
-  // Records at the earliest and latest arrival the specification allows
-  task automatic scenario_bounds();
-    longint last;
-    begin_scenario("link latency at both bounds, full link rate", 1000, $urandom_range(127, 1));
-    last = table_frame + 150;
-    for (int l = 0; l < NUM_LINKS; l++) lead[l] = 30;
-    for (int l = 4; l < NUM_LINKS; l++) send_sync(l, first_frame, sync_cycle + SYNC_SETTLE);
-    for (int l = 0; l < 4; l++) send_sync(l, table_frame, rel_cycle(table_frame) - 152);
-    for (longint f = first_frame; f <= last; f++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        int channels[$];
-        channels = {$urandom_range(7), 8 + $urandom_range(7)};
-        if (l < 4) begin
-          if (f >= table_frame) send_hits(l, f, rel_cycle(f) - 150, channels);
-        end else if (l < 8 && f >= table_frame) begin
-          send_hits(l, f, rel_cycle(f) - PORT_TO_STORE - 2, channels);
-        end else begin
-          send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
-        end
-      end
-    end
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-  endtask
-
-  // A link beyond the early bound fills its buffer, then sends records that find it full.
-  // With spread set, the drops reach into a frame whose last record is stored later.
-  task automatic run_overflow(input string name, input longint sync_frame, input bit spread,
-                              input int drops);
-    longint last;
-    longint start;
-    int channels[$];
-    begin_scenario(name, sync_frame, $urandom_range(127, 1));
-    plan_start(30);
-    start = table_frame + 10;
-    last  = start + 100;
-    for (longint f = first_frame; f <= last; f++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        if (l == 0) begin
-          if (f <= start - 81) send_empty(0, f, rel_cycle(f) - 40);
-          else if (f >= start && f < start + 64) begin
-            channels = {$urandom_range(7), 8 + $urandom_range(7)};
-            send_hits(0, f, rel_cycle(f) - 168, channels);
-          end else if (f == start + 64 && !spread) begin
-            channels = {0, 1, 2, 3, 4, 5};
-            send_hits(0, f, rel_cycle(start) - 40, channels, 1'b0);
-            channels = {6};
-            send_hits(0, f, rel_cycle(start) - 10, channels);
-          end else if (f == start + 64) begin
-            channels = {0, 1};
-            send_hits(0, f, rel_cycle(start) - 40, channels);
-          end else if (f == start + 65 && spread) begin
-            channels = {2, 3};
-            send_hits(0, f, rel_cycle(start) - 37, channels, 1'b0);
-            channels = {4};
-            send_hits(0, f, rel_cycle(start) - 10, channels);
-          end else if (f > start + 64) begin
-            send_random(0, f, rel_cycle(f) - 60, 1'b1);
-          end
-          continue;
-        end
-        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
-      end
-    end
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-    check(snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW] == drops, $sformatf(
-          "reference counts %0d overflows, the scenario drops %0d",
-          snapshot_copy[MON_LINK_BASE+4*LCNT_OVERFLOW],
-          drops
-          ));
-  endtask
-
-  task automatic scenario_overflow();
-    run_overflow("buffer overflow beyond the early bound", 7000, 1'b0, 6);
-  endtask
-
-  // The overflow mark range grows to a frame whose last record is stored, at high frame numbers
-  task automatic scenario_overflow_span();
-    run_overflow("buffer overflow into a complete frame at high frame numbers", 30000, 1'b1, 4);
-  endtask
-
-  // Bursts at the latest arrival, two full frames in a row, and late arrivals
-  task automatic scenario_bursts();
-    longint last;
-    longint frame_a;
-    longint frame_b;
-    longint frame_e;
-    begin_scenario("bursts at the latest arrival and late records", 9000, $urandom_range(127, 1));
-    plan_start(30);
-    for (int l = 0; l < NUM_LINKS; l++) lead[l] = (l == 0) ? 40 : 30;
-    frame_a = table_frame + 20;
-    frame_b = table_frame + 60;
-    frame_e = table_frame + 100;
-    last = table_frame + 140;
-    model.relaxed[(frame_b+1)*64+1] = 1'b1;
-    for (longint f = first_frame; f <= last; f++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        bit quiet;
-        quiet = f >= table_frame;
-        if ((l == 0 || l == 12) && f >= frame_a - 12 && f <= frame_a + 12) begin
-          if (f == frame_a)
-            send_burst(l, f, window_cycle(f) - (l == 0 ? 16 : 19), 16, l == 0 ? 0 : 3);
-          else send_empty(l, f, rel_cycle(f) - 2 * lead[l]);
-        end else if (l == 13 && f == frame_a) begin
-          send_burst(l, f, rel_cycle(f) - 60, 4, 3);
-        end else if (l == 1 && f >= frame_b - 12 && f <= frame_b + 13) begin
-          if (f == frame_b || f == frame_b + 1) send_burst(1, f, window_cycle(frame_b) - 40, 16, 0);
-          else if (f < frame_b) send_empty(1, f, rel_cycle(f) - 60);
-        end else if ((l == 2 || l == 3) && f >= frame_e && f <= frame_e + 9) begin
-          if (f == frame_e) send_empty(l, f, rel_cycle(f) + (l == 2 ? 0 : 6));
-        end else if ((l == 2 || l == 3) && f == frame_e + 10) begin
-          send_empty(l, f, rel_cycle(f) - PORT_TO_STORE - 1);
-        end else if ((l == 2 || l == 3) && f > frame_e + 10 && f <= frame_e + 40) begin
-          send_empty(l, f, rel_cycle(f) - 60);
-        end else begin
-          send_random(l, f, rel_cycle(f) - 2 * lead[l], quiet);
-        end
-      end
-    end
-    plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
   endtask
 
@@ -1041,71 +928,7 @@ module tb_tct_link_rx;
     finish_scenario(rel_cycle(last + 16));
   endtask
 
-  // Table switch at the first record of frame C inside a burst
-  task automatic scenario_commit();
-    longint last;
-    longint frame_c;
-    longint request;
-    begin_scenario("commit of new calibration during a burst", 3000, $urandom_range(127, 1));
-    plan_start(30);
-    for (int l = 0; l < NUM_LINKS; l++) lead[l] = 30;
-
-    // New gains for link 0 and link 3 channel 0 once the first commit is done
-    request = rel_cycle(table_frame + COMMIT_HOLD) + 30;
-    for (int c = 0; c < CH_PER_LINK; c++) begin
-      logic [31:0] word;
-      word = {1'b1, 15'($urandom_range(12000, 100)), 16'($urandom_range(2000))};
-      write_at[request-20+c] = {32'(c), word};
-    end
-    read_at[request-2] = 5;
-    frame_c = plan_commit(request, DEFAULT_ALIGN, $urandom_range(127, 1));
-    write_at[rel_cycle(frame_c+COMMIT_HOLD)+6] = {32'(3 * CH_PER_LINK), 32'h8123_0456};
-    read_at[rel_cycle(frame_c+COMMIT_HOLD)+8] = 3 * CH_PER_LINK;
-    last = frame_c + 60;
-    for (longint f = first_frame; f <= last; f++) begin
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        if (l == 0 && f >= frame_c - 13 && f <= frame_c + 12) begin
-          if (f == frame_c - 1 || f == frame_c)
-            send_burst(0, f, window_cycle(frame_c - 1) - 30, 8, 0);
-          else send_empty(0, f, rel_cycle(f) - 60);
-          continue;
-        end
-        send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
-      end
-    end
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-  endtask
-
-  // ALIGN_DELAY lowered to 8, then raised to 88
-  task automatic scenario_align_delay();
-    longint frame_low;
-    longint frame_high;
-    longint last;
-    longint release_low;
-    begin_scenario("ALIGN_DELAY commits and release timing", 4000, 1, 1'b0);
-    frame_low = plan_commit(rel_cycle(table_frame + COMMIT_HOLD) + 20, 8, 1);
-
-    // Releases after frame C jump by 40 frames. Frames up to C+40 are never released, and the
-    // next 12 are released before their records could be read, so links skip C+1 to C+52.
-    release_low = rel_cycle(frame_low);
-    frame_high = frame_low + 41 + COMMIT_LEAD + 20;
-    frame_high = frame_low + 86 + COMMIT_LEAD;
-    commit_at[release_low+2*45+1] = {32'(frame_high), 16'(1), 16'(88)};
-    last = frame_high + 120;
-    for (int l = 0; l < NUM_LINKS; l++) send_sync(l, first_frame, sync_cycle + SYNC_SETTLE);
-    for (longint f = first_frame; f <= last + 60; f++) begin
-      if (f > frame_low && f <= frame_low + 52) continue;
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        if (f > frame_low - 10 && f <= frame_low)
-          send_empty(l, f, counter_cycle(frame_low - 20) + l);
-        else send_empty(l, f, counter_cycle(f - 10));
-      end
-    end
-    finish_scenario(counter_cycle(last + 89));
-  endtask
-
-  // Reset while links are busy, records in the first cycles after it, then a new run
+  // Reset in the middle of a burst, records in the first cycles after it, then a new run
   task automatic scenario_reset();
     longint last;
     longint reset_cycle;
@@ -1113,12 +936,16 @@ module tb_tct_link_rx;
     begin_scenario("reset in mid-traffic", 5000, $urandom_range(127, 1));
     plan_start(40);
     last = table_frame + 60;
+    reset_cycle = rel_cycle(table_frame + 40) + 1;
     for (longint f = first_frame; f <= last; f++) begin
       for (int l = 0; l < NUM_LINKS; l++) begin
+        if (l == 0 && f >= table_frame + 20) continue;
         send_random(l, f, rel_cycle(f) - 2 * lead[l], f >= table_frame);
       end
     end
-    reset_cycle = rel_cycle(table_frame + 40) + 1;
+
+    // Link 0 is in the middle of a burst of eight full frames when the reset comes
+    for (int k = 0; k < 8; k++) send_full(0, table_frame + 20 + k, reset_cycle - 60, 0);
     reset_at[reset_cycle] = 6;
     sync_at[reset_cycle+5] = 12345;
     start = reset_cycle + 6;
@@ -1235,65 +1062,11 @@ module tb_tct_link_rx;
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
-    expect_counts(0, '{0, 8, 1, 0, 0, 0, 0});
-    expect_counts(1, '{0, 0, 1, 0, 0, 0, 0});
+    expect_counts(0, '{0, 8, 1, 0, 0, 0, 0, 0});
+    expect_counts(1, '{0, 0, 1, 0, 0, 0, 0, 0});
     expect_flag(frame_f, 0, 1'b0);
     expect_flag(frame_f, 1, 1'b0);
     expect_alarm(frame_f, 1'b0);
-  endtask
-
-  // Sync record one frame back, with the frame resent before and after its release
-  task automatic scenario_restart();
-    longint frame_f;
-    longint last;
-    logic [31:0] entry;
-    begin_scenario("restart one frame back", 12000, $urandom_range(127, 1));
-    plan_start(30);
-    frame_f = table_frame + 20;
-    last = frame_f + 60;
-    plan_others('{2, 3, 4, 5}, first_frame, last);
-    watch(frame_f, 2 * CH_PER_LINK + 4);
-    watch(frame_f, 3 * CH_PER_LINK + 6);
-
-    // Link 2 resends while the first hit waits for the release
-    send_empties(2, first_frame, frame_f - 1, 60);
-    send_hit(2, frame_f, rel_cycle(frame_f) - 60, 4, 3000);
-    send_sync(2, frame_f, rel_cycle(frame_f) - 60);
-    send_hit(2, frame_f, rel_cycle(frame_f) - 60, 4, 9000);
-    send_empties(2, frame_f + 1, last, 60);
-
-    // Link 3 restarts after the release
-    send_empties(3, first_frame, frame_f - 1, 60);
-    send_hit(3, frame_f, rel_cycle(frame_f) - 60, 6, 3000);
-    send_sync(3, frame_f, rel_cycle(frame_f) + 2);
-    send_hit(3, frame_f, rel_cycle(frame_f) + 3, 6, 9000);
-    send_empties(3, frame_f + 9, last, 16);
-
-    // Links 4 and 5 send a sync record in the middle of a frame, for the next frame and for itself
-    for (int l = 4; l <= 5; l++) begin
-      send_empties(l, first_frame, frame_f - 1, 60);
-      emit(l, rel_cycle(frame_f) - 60, make_record(frame_f, KIND_HIT, 1'b0, 1, 3000));
-      send_sync(l, l == 4 ? frame_f + 1 : frame_f, rel_cycle(frame_f) - 60);
-    end
-    send_hit(5, frame_f, rel_cycle(frame_f) - 60, 1, 9000);
-    send_empties(4, frame_f + 1, last, 60);
-    send_empties(5, frame_f + 1, last, 60);
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-
-    expect_counts(2, '{0, 0, 1, 0, 1, 0, 0});
-    expect_counts(3, '{1, 8, 0, 0, 1, 0, 0});
-    expect_counts(4, '{0, 0, 0, 1, 0, 0, 0});
-    expect_counts(5, '{0, 0, 1, 0, 1, 0, 0});
-    expect_flag(frame_f, 2, 1'b0);
-    expect_flag(frame_f, 3, 1'b0);
-    expect_flag(frame_f, 4, 1'b1);
-    expect_flag(frame_f, 5, 1'b0);
-    expect_alarm(frame_f, 1'b1);
-    entry = model.active[2*CH_PER_LINK+4];
-    expect_energy(frame_f, 2 * CH_PER_LINK + 4, calibrate_entry(3000, entry, model.nsamples));
-    entry = model.active[3*CH_PER_LINK+6];
-    expect_energy(frame_f, 3 * CH_PER_LINK + 6, calibrate_entry(3000, entry, model.nsamples));
   endtask
 
   // Links locked one frame before the first released frame
@@ -1316,8 +1089,8 @@ module tb_tct_link_rx;
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
-    expect_counts(4, '{1, 0, 0, 0, 0, 0, 0});
-    expect_counts(5, '{1, 0, 0, 0, 0, 0, 0});
+    expect_counts(4, '{1, 0, 0, 0, 0, 0, 0, 0});
+    expect_counts(5, '{1, 0, 0, 0, 0, 0, 0, 0});
     check(!release_alarm.exists(first_frame - 1), $sformatf(
           "frame %0d before the first release was released", first_frame - 1));
     expect_flag(first_frame, 4, 1'b0);
@@ -1325,171 +1098,274 @@ module tb_tct_link_rx;
     expect_alarm(first_frame, 1'b0);
   endtask
 
-  // A frame whose only record is still in the buffer when the frame is released
-  task automatic scenario_waiting();
+  // Every channel of a link in one frame, then the aux lines, the last record closing the frame
+  function automatic void send_full(input int link, input longint frame, input longint at,
+                                    input int aux);
+    int channels[$];
+    for (int c = 0; c < CH_PER_LINK; c++) if (channel_on(link, c)) channels.push_back(c);
+    channels.shuffle();
+    foreach (channels[i]) begin
+      int raw;
+      raw = random_raw();
+      planned_raw[hit_key(frame, link, channels[i])] = raw;
+      emit(link, at, make_record(
+           frame, KIND_HIT, aux == 0 && i == channels.size() - 1, channels[i], raw));
+    end
+    for (int a = 0; a < aux; a++) begin
+      emit(link, at, make_record(frame, KIND_AUX, a == aux - 1, a, $urandom_range(65535, 1)));
+    end
+  endfunction
+
+  function automatic longint hit_key(input longint frame, input int link, input int channel);
+    return link_key(frame, link) * CH_PER_LINK + channel;
+  endfunction
+
+  function automatic void watch_link(input longint frame, input int link);
+    for (int c = 0; c < CH_PER_LINK; c++) watch(frame, link * CH_PER_LINK + c);
+  endfunction
+
+  // Released energies of a crystal link against the planned raw values and a table
+  function automatic void expect_link_hits(input longint frame, input int link, input bit use_old);
+    for (int c = 0; c < CH_PER_LINK; c++) begin
+      int crystal;
+      int value;
+      crystal = link * CH_PER_LINK + c;
+      value   = 0;
+      if (planned_raw.exists(hit_key(frame, link, c))) begin
+        value = use_old ? calibrate_entry(int'(planned_raw[hit_key(frame, link, c)]),
+                                          model.old_table[crystal], model.old_nsamples) :
+            calibrate_entry(int'(planned_raw[hit_key(frame, link, c)]), model.active[crystal],
+                            model.nsamples);
+      end
+      expect_energy(frame, crystal, value);
+    end
+  endfunction
+
+  function automatic void expect_clean(input int link, input longint from, input longint upto);
+    expect_counts(link, '{0, 0, 0, 0, 0, 0, 0, 0});
+    for (longint f = from; f <= upto; f++) expect_flag(f, link, 1'b0);
+  endfunction
+
+  // Eight frames of 16 hits on every crystal link back to back, the last record at the latest
+  // arrival, and a hodoscope link with 16 tiles and 3 aux records a frame running 10 frames early
+  task automatic scenario_burst();
     longint frame_f;
     longint last;
-    longint window;
-    int stored;
-    begin_scenario("records waiting in the buffer at their release", 14000, $urandom_range(127, 1));
+    longint start;
+    longint hodo_start;
+    int hodo;
+    int named[$];
+    begin_scenario("full bursts at the latest arrival on every link", 20000, $urandom_range(127, 1
+                   ));
     plan_start(30);
-    frame_f = table_frame + 30;
-    last = frame_f + 60;
-    window = window_cycle(frame_f - 2);
-    plan_others('{5, 6}, first_frame, last);
-
-    // Link 5 queues two full frames ahead of the hit, so the reader reaches it at its release
-    model.relaxed[link_key(frame_f-1, 5)] = 1'b1;
-    for (int c = 0; c < CH_PER_LINK; c++) watch(frame_f - 1, 5 * CH_PER_LINK + c);
-    send_empties(5, first_frame, frame_f - 3, 80);
-    send_burst(5, frame_f - 2, window - 60, CH_PER_LINK, 0);
-    send_burst(5, frame_f - 1, window - 60, CH_PER_LINK, 0);
-    send_hit(5, frame_f, window - 60, 9, 2500);
-    send_empties(5, frame_f + 9, last, 16);
-
-    // Link 6 sends the hit in the cycle before the release
-    send_empties(6, first_frame, frame_f - 1, 60);
-    send_hit(6, frame_f, rel_cycle(frame_f) - 1, 9, 2500);
-    send_empties(6, frame_f + 9, last, 16);
+    frame_f = table_frame + 80;
+    last = frame_f + 40;
+    hodo = NUM_XLINKS;
+    start = latest_cycle(frame_f + 7) - 8 * CH_PER_LINK + 1;
+    hodo_start = latest_cycle(frame_f + 5) - 20 - 6 * (CH_PER_LINK + NUM_AUX) + 1;
+    for (int l = 0; l <= hodo; l++) named.push_back(l);
+    plan_others(named, first_frame, last);
+    for (int l = 0; l < NUM_XLINKS; l++) begin
+      send_empties(l, first_frame, frame_f - 1, int'(rel_cycle(frame_f - 1) - start) + 2);
+      for (int k = 0; k < 8; k++) send_full(l, frame_f + k, start, 0);
+      check(link_free[l] - 1 == latest_cycle(frame_f + 7), $sformatf(
+            "link %0d burst ends in cycle %0d, the latest arrival is %0d",
+            l,
+            link_free[l] - 1,
+            latest_cycle(
+                frame_f + 7
+            )
+            ));
+      send_empties(l, frame_f + 8, last, 16);
+    end
+    send_empties(hodo, first_frame, frame_f - 1, 140);
+    for (int k = 0; k < 6; k++) send_full(hodo, frame_f + k, hodo_start, NUM_AUX);
+    check(link_free[hodo] - 1 == latest_cycle(frame_f + 5) - 20, "hodoscope burst misplaced");
+    $display(
+        "link rx: bursts from cycle %0d, hodoscope from %0d, latest arrival of frame %0d in %0d",
+        start, hodo_start, frame_f + 7, latest_cycle(frame_f + 7));
+    send_empties(hodo, frame_f + 6, last, 16);
+    for (int k = 0; k < 8; k++) watch_link(frame_f + k, 0);
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
-    // Count the hits of frame F-1 that made its release, the last two are read after it
-    stored = 0;
-    for (int c = 0; c < CH_PER_LINK; c++) begin
-      if (watch_energy[(frame_f-1)*NUM_XTALS+5*CH_PER_LINK+c] > 0) stored++;
-    end
-    $display("link rx: frame %0d link 5 stored %0d of %0d hits", frame_f - 1, stored, CH_PER_LINK);
-    check(stored <= CH_PER_LINK - 2, $sformatf(
-          "%0d hits of frame %0d stored, two are read after its release", stored, frame_f - 1));
-    expect_counts(5, '{1 + CH_PER_LINK - stored, 9, 0, 1, 0, 0, 0});
-    expect_counts(6, '{1, 9, 0, 0, 0, 0, 0});
-    expect_flag(frame_f - 2, 5, 1'b0);
-    expect_flag(frame_f - 1, 5, 1'b1);
-    expect_flag(frame_f, 5, 1'b1);
-    expect_flag(frame_f, 6, 1'b1);
-    expect_alarm(frame_f, 1'b1);
+    for (int l = 0; l <= hodo; l++) expect_clean(l, frame_f, frame_f + 7);
+    for (int k = 0; k < 8; k++) expect_link_hits(frame_f + k, 0, 1'b0);
   endtask
 
-  // Commits that switch channels off, recalibrate them and switch them on between two hits
-  task automatic scenario_table_switch();
-    int nsamples[3];
-    logic [31:0] entry_a[3];
-    logic [31:0] entry_b[2];
-    longint frame_c[3];
-    longint request;
+  // A record at the early limit and one a frame beyond, a record at the latest arrival and one a
+  // cycle later. Link 2 also drops the first hit of a frame as early and stores its last.
+  task automatic scenario_limits();
+    longint frame_f;
     longint last;
-    int crystal_a;
-    int crystal_b;
-    nsamples = '{$urandom_range(127, 1), $urandom_range(127, 1), $urandom_range(127, 1)};
-    begin_scenario("calibration table switch between back-to-back hits", 15000, nsamples[0]);
-    plan_start(30);
-    crystal_a = 7 * CH_PER_LINK + 5;
-    crystal_b = 8 * CH_PER_LINK + 9;
-
-    // Write known entries for link 7 channel 5 and link 8 channel 9 in each table
-    entry_a = '{{1'b1, 15'd2048, 16'd0}, {1'b0, 15'd4096, 16'd160}, {1'b1, 15'd6000, 16'd80}};
-    entry_b = '{{1'b1, 15'd1024, 16'd48}, {1'b1, 15'd3000, 16'd400}};
-    write_at[scenario_start+230] = {32'(crystal_a), entry_a[0]};
-    write_at[scenario_start+231] = {32'(crystal_b), entry_b[0]};
-    frame_c[0] = table_frame;
-    request = rel_cycle(table_frame + COMMIT_HOLD) + 30;
-    write_at[request-10] = {32'(crystal_a), entry_a[1]};
-    write_at[request-9] = {32'(crystal_b), entry_b[1]};
-    frame_c[1] = plan_commit(request, DEFAULT_ALIGN, nsamples[1]);
-    request = rel_cycle(frame_c[1] + COMMIT_HOLD) + 30;
-    write_at[request-10] = {32'(crystal_a), entry_a[2]};
-    frame_c[2] = plan_commit(request, DEFAULT_ALIGN, nsamples[2]);
-    last = frame_c[2] + 40;
-    plan_others('{7, 8}, first_frame, last);
-
-    // Send hits on both frames around each commit, to wait together in the buffer
-    for (int l = 7; l <= 8; l++) begin
-      longint from;
-      from = first_frame;
-      for (int i = 1; i <= 2; i++) begin
-        if (l == 8 && i == 2) continue;
-        send_empties(l, from, frame_c[i] - 2, 60);
-        send_hit(l, frame_c[i] - 1, window_cycle(frame_c[i] - 1) - 40, l == 7 ? 5 : 9, 3000);
-        send_hit(l, frame_c[i], window_cycle(frame_c[i] - 1) - 40, l == 7 ? 5 : 9, 3000);
-        watch(frame_c[i] - 1, l == 7 ? crystal_a : crystal_b);
-        watch(frame_c[i], l == 7 ? crystal_a : crystal_b);
-        from = frame_c[i] + 1;
-      end
-      send_empties(l, from, last, 60);
-    end
-    plan_tail(last + 1, last + 90, 30);
-    finish_scenario(rel_cycle(last + 16));
-
-    check(calibrate_entry(3000, entry_b[0], nsamples[0]) != calibrate_entry(
-          3000, entry_b[1], nsamples[1]), "the recalibration does not change the energy");
-    expect_energy(frame_c[1] - 1, crystal_a, calibrate_entry(3000, entry_a[0], nsamples[0]));
-    expect_energy(frame_c[1], crystal_a, 0);
-    expect_energy(frame_c[2] - 1, crystal_a, 0);
-    expect_energy(frame_c[2], crystal_a, calibrate_entry(3000, entry_a[2], nsamples[2]));
-    expect_energy(frame_c[1] - 1, crystal_b, calibrate_entry(3000, entry_b[0], nsamples[0]));
-    expect_energy(frame_c[1], crystal_b, calibrate_entry(3000, entry_b[1], nsamples[1]));
-    expect_counts(7, '{0, 0, 0, 0, 2, 0, 0});
-    expect_counts(8, '{0, 0, 0, 0, 0, 0, 0});
-    for (int i = 1; i <= 2; i++) begin
-      expect_flag(frame_c[i] - 1, 7, 1'b0);
-      expect_flag(frame_c[i], 7, 1'b0);
-    end
-    expect_flag(frame_c[1] - 1, 8, 1'b0);
-    expect_flag(frame_c[1], 8, 1'b0);
-  endtask
-
-  // Hits sent 1 to 14 cycles before their release, one offset per link, with the same channel
-  // busy again 14 frames later
-  task automatic scenario_late_write();
-    longint frame_r;
-    longint last;
-    int channel;
-    int crystal;
-    bit stored;
-    string outcome;
-    begin_scenario("hits that reach the staging write around their release", 16000, $urandom_range(
+    int channels[$];
+    int named[$];
+    begin_scenario("arrival at the early limit and at the latest cycle", 21000, $urandom_range(
                    127, 1));
     plan_start(30);
-    frame_r = table_frame + 30;
-    last = frame_r + 60;
-    for (int l = 0; l < NUM_LINKS; l++) begin
-      channel = (l < NUM_XLINKS || channel_on(l, 7)) ? 7 : 2;
-      model.relaxed[link_key(frame_r, l)] = 1'b1;
-      send_empties(l, first_frame, frame_r - 1, 60);
-      send_hit(l, frame_r, rel_cycle(frame_r) - (l + 1), channel, 3000);
-      send_empties(l, frame_r + 7, frame_r + 13, 16);
-      send_hit(l, frame_r + 14, rel_cycle(frame_r + 14) - 16, channel, 7000);
-      send_empties(l, frame_r + 15, last, 16);
-      if (l < NUM_XLINKS) begin
-        watch(frame_r, l * CH_PER_LINK + channel);
-        watch(frame_r + 14, l * CH_PER_LINK + channel);
-      end
+    frame_f = table_frame + 80;
+    last = frame_f + 40;
+    named = '{1, 2, 3, 4};
+    plan_others(named, first_frame, last);
+    for (int l = 1; l <= 4; l++) begin
+      channels = {3, 9};
+      send_empties(l, first_frame, frame_f - 1, l <= 2 ? 140 : 60);
+      if (l <= 2) send_hits(l, frame_f, early_cycle(frame_f) - (l - 1), channels);
+      else send_hits(l, frame_f, latest_cycle(frame_f) - 1 + (l - 3), channels);
+      send_empties(l, frame_f + 1, last, l <= 2 ? 140 : 16);
+      watch(frame_f, l * CH_PER_LINK + 3);
+      watch(frame_f, l * CH_PER_LINK + 9);
     end
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
-    for (int l = 0; l < NUM_LINKS; l++) begin
-      if (!release_flag.exists(link_key(frame_r, l))) begin
-        check(1'b0, $sformatf("frame %0d was never released", frame_r));
-        continue;
-      end
-      stored = !release_flag[link_key(frame_r, l)];
-      if (stored) outcome = "stored";
-      else outcome = "late";
-      $display("link rx: link %0d, hit at release minus %0d: %s", l, l + 1, outcome);
-      if (l == 0) check(!stored, "hit sent one cycle before its release was stored");
-      if (l + 1 > PORT_TO_STORE) check(stored, "hit sent in time was not stored");
-      expect_counts(l, '{!stored, 6 + !stored, 0, 0, 0, 0, 0});
-      expect_flag(frame_r + 14, l, 1'b0);
-      if (l < NUM_XLINKS) begin
-        crystal = l * CH_PER_LINK + 7;
-        expect_energy(frame_r, crystal, stored ? calibrate_entry(
-                      3000, model.active[crystal], model.nsamples) : 0);
-        expect_energy(frame_r + 14, crystal, calibrate_entry(
-                      7000, model.active[crystal], model.nsamples));
-      end
+    expect_clean(1, frame_f - 4, frame_f + 4);
+    expect_counts(2, '{0, 0, 0, 1, 1, 0, 0, 0});
+    expect_flag(frame_f, 2, 1'b1);
+    expect_energy(frame_f, 2 * CH_PER_LINK + 3, 0);
+    expect_clean(3, frame_f - 4, frame_f + 4);
+    expect_counts(4, '{1, 0, 0, 1, 0, 0, 0, 0});
+    expect_flag(frame_f, 4, 1'b1);
+    expect_energy(frame_f, 4 * CH_PER_LINK + 9, 0);
+    check(watch_energy[frame_f*NUM_XTALS+4*CH_PER_LINK+3] > 0,
+          "hit at the latest arrival not used");
+    check(watch_energy[frame_f*NUM_XTALS+1*CH_PER_LINK+3] > 0, "hit at the early limit not used");
+  endtask
+
+  // Nine frames of 16 hits back to back from the early limit: the first ten records of the ninth
+  // frame find 128 entries held and are dropped, until the release of the first frame frees room
+  task automatic scenario_overflow();
+    longint frame_f;
+    longint last;
+    longint start;
+    int named[$];
+    begin_scenario("buffer overflow by a burst of nine frames", 22000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 80;
+    last = frame_f + 40;
+    named = '{0};
+    plan_others(named, first_frame, last);
+    start = latest_cycle(frame_f + 8) - 9 * CH_PER_LINK + 1;
+    send_empties(0, first_frame, frame_f - 1, 140);
+    for (int k = 0; k < 9; k++) send_full(0, frame_f + k, start, 0);
+    send_empties(0, frame_f + 9, last, 16);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(0, '{0, 0, 0, 1, 0, 10, 0, 0});
+    for (int k = 0; k < 8; k++) expect_flag(frame_f + k, 0, 1'b0);
+    expect_flag(frame_f + 8, 0, 1'b1);
+  endtask
+
+  // A burst that starts at the early limit, with a commit requested after its first records and
+  // C inside it: frames before C use the old table and frames from C the new one
+  task automatic scenario_commit_burst();
+    longint frame_f;
+    longint frame_c;
+    longint request;
+    longint last;
+    longint start;
+    int named[$];
+    begin_scenario("commit of new calibration during a burst", 23000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + COMMIT_HOLD + 100;
+    last = frame_f + 40;
+    named = '{0};
+    plan_others(named, first_frame, last);
+    start   = early_cycle(frame_f);
+    request = rel_cycle(frame_f + 6 - COMMIT_LEAD) - 1;
+    for (int c = 0; c < CH_PER_LINK; c++) begin
+      write_at[request-40+c] = {
+        32'(c), 1'b1, 15'($urandom_range(12000, 100)), 16'($urandom_range(2000))
+      };
     end
+    frame_c = plan_commit(request, DEFAULT_ALIGN, $urandom_range(127, 1));
+    check(frame_c == frame_f + 6, $sformatf("commit frame %0d, planned %0d", frame_c, frame_f + 6));
+    check(request > start && request < start + 8 * CH_PER_LINK, $sformatf(
+          "commit request in cycle %0d outside the burst from cycle %0d", request, start));
+    send_empties(0, first_frame, frame_f - 1, 140);
+    for (int k = 0; k < 8; k++) send_full(0, frame_f + k, start, 0);
+    send_empties(0, frame_f + 8, last, 16);
+    for (int k = 0; k < 8; k++) watch_link(frame_f + k, 0);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_clean(0, frame_f, frame_f + 7);
+    for (int k = 0; k < 8; k++) expect_link_hits(frame_f + k, 0, frame_f + k < frame_c);
+  endtask
+
+  // ALIGN_DELAY raised to 88, lowered by 48 and raised by 48 with traffic on every link. Link 3
+  // sends two hits of a frame after C around the flush: the first is flushed, the second kept.
+  task automatic scenario_realign();
+    longint frame_c[3];
+    longint frame_g;
+    longint last;
+    longint release_c;
+    int named[$];
+    begin_scenario("ALIGN_DELAY lowered and raised by 48 frames with traffic", 24000,
+                   $urandom_range(127, 1));
+    plan_start(40);
+    frame_c[0] = plan_commit(rel_cycle(table_frame + COMMIT_HOLD) + 21, 88, model.next_nsamples);
+    frame_c[1] = plan_commit(rel_cycle(frame_c[0] + COMMIT_HOLD) + 21, 40, model.next_nsamples);
+    frame_c[2] = plan_commit(rel_cycle(frame_c[1] + 60) + 21, 88, model.next_nsamples);
+    last = frame_c[2] + 150;
+    release_c = sync_cycle + 2 * (frame_c[1] - first_frame + 88);
+    frame_g = frame_c[1] + 60;
+    named = '{3};
+    plan_others(named, first_frame, last);
+    send_empties(3, first_frame, frame_c[1], 140);
+    for (longint f = frame_c[1] + 1; f < frame_g; f++) send_empty(3, f, early_cycle(f));
+    check(link_free[3] <= release_c - 9, "link 3 cannot reach frame G before the flush");
+    emit(3, release_c - 9, make_record(frame_g, KIND_HIT, 1'b0, 2, 4000));
+    emit(3, release_c - 8, make_record(frame_g, KIND_HIT, 1'b1, 5, 4000));
+    watch(frame_g, 3 * CH_PER_LINK + 2);
+    watch(frame_g, 3 * CH_PER_LINK + 5);
+    send_empties(3, frame_g + 1, last, 60);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_flag(frame_g, 3, 1'b1);
+    expect_energy(frame_g, 3 * CH_PER_LINK + 2, 0);
+    check(watch_energy[frame_g*NUM_XTALS+3*CH_PER_LINK+5] > 0, "hit after the flush not used");
+    check(snapshot_value(MON_LINK_BASE + APB_ADDR_W'(3 * MON_LINK_STRIDE + 4 * LCNT_FLUSHED)) > 0,
+          "no entry of link 3 flushed");
+  endtask
+
+  // A sync record takes link 5 back one frame while a later frame is in its buffer
+  task automatic scenario_relock();
+    longint frame_f;
+    longint last;
+    longint at;
+    int named[$];
+    begin_scenario("relock to an earlier frame with later entries held", 25000, $urandom_range(
+                   127, 1));
+    plan_start(30);
+    frame_f = table_frame + 30;
+    last = frame_f + 40;
+    named = '{5};
+    plan_others(named, first_frame, last);
+    send_empties(5, first_frame, frame_f - 1, 60);
+    at = rel_cycle(frame_f) - 60;
+    emit(5, at, make_record(frame_f, KIND_HIT, 1'b1, 1, 3000));
+    emit(5, at, make_record(frame_f + 1, KIND_HIT, 1'b1, 2, 3000));
+    emit(5, at, make_record(frame_f + 2, KIND_HIT, 1'b1, 3, 3000));
+    send_sync(5, frame_f + 1, at);
+    emit(5, at, make_record(frame_f + 1, KIND_HIT, 1'b1, 4, 3000));
+    emit(5, at, make_record(frame_f + 2, KIND_HIT, 1'b1, 6, 3000));
+    send_empties(5, frame_f + 3, last, 60);
+    for (int k = 0; k < 3; k++) watch_link(frame_f + k, 5);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(5, '{0, 0, 1, 1, 1, 0, 0, 0});
+    expect_flag(frame_f, 5, 1'b0);
+    expect_flag(frame_f + 1, 5, 1'b1);
+    expect_flag(frame_f + 2, 5, 1'b0);
+    expect_energy(frame_f + 1, 5 * CH_PER_LINK + 4, 0);
+    check(watch_energy[(frame_f+1)*NUM_XTALS+5*CH_PER_LINK+2] > 0,
+          "hit stored before the relock lost");
+    check(watch_energy[(frame_f+2)*NUM_XTALS+5*CH_PER_LINK+6] > 0,
+          "hit resent after the relock lost");
   endtask
 
   // Run every scenario, or the one named by +scenario=N
@@ -1497,20 +1373,16 @@ module tb_tct_link_rx;
     int only;
     if (!$value$plusargs("scenario=%d", only)) only = 0;
     if (only == 0 || only == 1) scenario_random();
-    if (only == 0 || only == 2) scenario_bounds();
-    if (only == 0 || only == 3) scenario_overflow();
-    if (only == 0 || only == 4) scenario_bursts();
-    if (only == 0 || only == 5) scenario_errors();
-    if (only == 0 || only == 6) scenario_commit();
-    if (only == 0 || only == 7) scenario_align_delay();
+    if (only == 0 || only == 2) scenario_burst();
+    if (only == 0 || only == 3) scenario_limits();
+    if (only == 0 || only == 4) scenario_overflow();
+    if (only == 0 || only == 5) scenario_commit_burst();
+    if (only == 0 || only == 6) scenario_realign();
+    if (only == 0 || only == 7) scenario_errors();
     if (only == 0 || only == 8) scenario_reset();
-    if (only == 0 || only == 9) scenario_overflow_span();
-    if (only == 0 || only == 10) scenario_repeat();
-    if (only == 0 || only == 11) scenario_restart();
-    if (only == 0 || only == 12) scenario_before_first();
-    if (only == 0 || only == 13) scenario_waiting();
-    if (only == 0 || only == 14) scenario_table_switch();
-    if (only == 0 || only == 15) scenario_late_write();
+    if (only == 0 || only == 9) scenario_repeat();
+    if (only == 0 || only == 10) scenario_before_first();
+    if (only == 0 || only == 11) scenario_relock();
   endtask
 
   initial begin

@@ -4,9 +4,9 @@ package tct_link_model_pkg;
 
   import tct_pkg::*;
 
-  // Storage bounds that the link latency rules promise
-  localparam int PORT_TO_STORE = 12;
-  localparam int READ_TO_STORE = 8;
+  // Cycles from the port to the check and to the buffer write
+  localparam int CHECK_DELAY = 2;
+  localparam int WRITE_DELAY = 10;
   localparam int SYNC_SETTLE = 4;
   localparam int QUIET_CYCLES = 12;
 
@@ -42,11 +42,21 @@ package tct_link_model_pkg;
     return word;
   endfunction
 
-  class maybe_hit;
-    bit tile;
-    int index;
-    int energy;
-    bit last;
+  // Per link and frame state of the checker
+  class frame_state;
+    bit in_time;
+    bit closed;
+    bit marked;
+    int energy[CH_PER_LINK];
+    int aux[NUM_AUX];
+
+    function new();
+      in_time = 1'b0;
+      closed  = 1'b0;
+      marked  = 1'b0;
+      foreach (energy[c]) energy[c] = 0;
+      foreach (aux[a]) aux[a] = 0;
+    endfunction
   endclass
 
   class frame_result;
@@ -55,32 +65,27 @@ package tct_link_model_pkg;
     int energy[NUM_XTALS];
     int tile[NUM_TILES];
     int aux[NUM_AUX];
-    bit aux_seen[NUM_LINKS][NUM_AUX];
-    bit hit_seen[NUM_LINKS][CH_PER_LINK];
-    bit seen[NUM_LINKS];
-    bit closed[NUM_LINKS];
-    bit overflow_mark[NUM_LINKS];
-    maybe_hit maybe[NUM_LINKS][$];
+    bit link_err[NUM_LINKS];
 
     function new(input longint frame);
       this.frame = frame;
       foreach (energy[i]) energy[i] = 0;
       foreach (tile[i]) tile[i] = 0;
       foreach (aux[i]) aux[i] = 0;
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        seen[l] = 1'b0;
-        closed[l] = 1'b0;
-        overflow_mark[l] = 1'b0;
-        for (int a = 0; a < NUM_AUX; a++) aux_seen[l][a] = 1'b0;
-        for (int c = 0; c < CH_PER_LINK; c++) hit_seen[l][c] = 1'b0;
-      end
+      foreach (link_err[l]) link_err[l] = 1'b0;
     endfunction
   endclass
 
-  class buffered;
-    longint frame;
+  class arrival;
+    int link;
     logic [31:0] word;
+    longint cycle;
+  endclass
+
+  class stored_entry;
     longint arrival;
+    longint frame;
+    longint freed;
   endclass
 
   class link_model;
@@ -100,23 +105,38 @@ package tct_link_model_pkg;
     int next_align_delay;
     int nsamples;
     int next_nsamples;
+    int old_nsamples;
+    longint switch_cycle;
     logic [31:0] shadow[NUM_CAL_ENTRIES];
     bit written[NUM_CAL_ENTRIES];
     logic [31:0] active[NUM_CAL_ENTRIES];
     logic [31:0] next_table[NUM_CAL_ENTRIES];
+    logic [31:0] old_table[NUM_CAL_ENTRIES];
+    bit table_new[NUM_LINKS];
+
+    // Realignment at the end of the cycle after the release of C
+    bit flush_due;
+    longint flush_cycle;
+    longint flush_frame;
+    longint flush_release;
 
     // Links
     bit locked[NUM_LINKS];
     longint cur[NUM_LINKS];
     bit cur_closed[NUM_LINKS];
-    buffered queue[NUM_LINKS][$];
-    bit overflow_open[NUM_LINKS];
-    longint overflow_low[NUM_LINKS];
-    longint overflow_high[NUM_LINKS];
+    bit has_stored[NUM_LINKS];
+    longint last_stored[NUM_LINKS];
+    bit channel_known[NUM_LINKS];
+    longint channel_frame[NUM_LINKS];
+    bit [CH_PER_LINK-1:0] channel_seen[NUM_LINKS];
+    bit [NUM_AUX-1:0] line_seen[NUM_LINKS];
+    arrival pending[$];
+    stored_entry stored[NUM_LINKS][$];
+    frame_state states[NUM_LINKS][longint];
     longint count[NUM_LINKS][NUM_LINK_COUNTERS];
-    frame_result staging[longint];
+    longint event_cycles[NUM_LINKS][NUM_LINK_COUNTERS][$];
+    longint clear_cycle;
     frame_result released[$];
-    bit relaxed[longint];
 
     // Stimulus that the model cannot predict
     int stimulus_errors;
@@ -144,17 +164,27 @@ package tct_link_model_pkg;
       align_error_count = 0;
       mismatch_count = 0;
       switch_pending = 1'b0;
+      switch_cycle = -1;
+      flush_due = 1'b0;
       foreach (shadow[e]) begin
         shadow[e][31] = 1'b0;
         active[e] = '0;
+        old_table[e] = '0;
       end
+      pending.delete();
       for (int l = 0; l < NUM_LINKS; l++) begin
         locked[l] = 1'b0;
-        queue[l].delete();
-        overflow_open[l] = 1'b0;
-        for (int k = 0; k < NUM_LINK_COUNTERS; k++) count[l][k] = 0;
+        table_new[l] = 1'b0;
+        has_stored[l] = 1'b0;
+        channel_known[l] = 1'b0;
+        stored[l].delete();
+        states[l].delete();
+        for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
+          count[l][k] = 0;
+          event_cycles[l][k].delete();
+        end
       end
-      staging.delete();
+      clear_cycle = cycle;
       released.delete();
       last_event_cycle = cycle;
       quiet_from = -1;
@@ -170,7 +200,8 @@ package tct_link_model_pkg;
     // Count one event, and flag it when it falls in a window kept quiet for a snapshot
     function void bump(input int link, input link_counter_e counter, input longint cycle);
       count[link][counter] += 1;
-      last_event_cycle = cycle;
+      event_cycles[link][counter].push_back(cycle);
+      if (cycle > last_event_cycle) last_event_cycle = cycle;
       if (cycle >= quiet_from && cycle <= quiet_until) begin
         stimulus_error($sformatf(
                        "link %0d counter %0d counts in cycle %0d, inside a snapshot window",
@@ -181,6 +212,18 @@ package tct_link_model_pkg;
       end
     endfunction
 
+    // Link counter as copied by a snapshot, once every record checked before it is processed
+    function longint count_between(input int link, input int counter, input longint from,
+                                   input longint upto);
+      longint total;
+      total = 0;
+      foreach (event_cycles[link][counter][i]) begin
+        if (event_cycles[link][counter][i] >= from && event_cycles[link][counter][i] < upto)
+          total++;
+      end
+      return total;
+    endfunction
+
     function longint counter_at(input longint cycle);
       return sync_frame + (cycle - sync_cycle) / 2;
     endfunction
@@ -189,18 +232,18 @@ package tct_link_model_pkg;
       return ((cycle - sync_cycle) % 2) != 0;
     endfunction
 
-    // A pending ALIGN_DELAY applies to frames after C
-    function longint release_cycle(input longint frame);
-      int delay;
-      delay = (switch_pending && frame > commit_frame) ? next_align_delay : align_delay;
-      return sync_cycle + 2 * (frame + delay - sync_frame);
+    // Extend a 16-bit frame number to the one nearest the counter
+    function longint extend(input logic [15:0] value, input longint cycle);
+      logic [15:0] step;
+      longint counter;
+      counter = counter_at(cycle);
+      step = value - counter[15:0];
+      return counter + longint'($signed(step));
     endfunction
 
-    // Extend a 16-bit frame number to the one nearest R
-    function longint extend(input logic [15:0] value);
-      logic [15:0] step;
-      step = value - rel_next[15:0];
-      return rel_next + longint'($signed(step));
+    function frame_state state(input int link, input longint frame);
+      if (!states[link].exists(frame)) states[link][frame] = new();
+      return states[link][frame];
     endfunction
 
     function void table_write(input int entry, input logic [31:0] word);
@@ -215,6 +258,7 @@ package tct_link_model_pkg;
       next_align_delay = new_align_delay;
       next_nsamples = new_nsamples;
       foreach (shadow[e]) next_table[e] = shadow[e];
+      foreach (table_new[l]) table_new[l] = 1'b0;
     endfunction
 
     function void sync_pulse(input longint cycle, input logic [15:0] frame);
@@ -234,224 +278,193 @@ package tct_link_model_pkg;
       if (!synced || cycle <= sync_cycle || phase_at(cycle)) return 1'b0;
       frame = counter_at(cycle) - align_delay;
       if (frame < rel_next) return 1'b0;
-      for (longint skipped = rel_next; skipped < frame; skipped++) staging.delete(skipped);
+      for (longint skipped = rel_next; skipped < frame; skipped++) begin
+        for (int l = 0; l < NUM_LINKS; l++) states[l].delete(skipped);
+      end
       finalize(frame, cycle);
       rel_next = frame + 1;
       if (switch_pending && frame >= commit_frame) begin
+        if (next_align_delay != align_delay) begin
+          flush_due = 1'b1;
+          flush_cycle = cycle + 1;
+          flush_frame = frame;
+          flush_release = cycle;
+        end
         align_delay = next_align_delay;
+        old_nsamples = nsamples;
         nsamples = next_nsamples;
-        foreach (active[e]) active[e] = next_table[e];
+        foreach (active[e]) begin
+          old_table[e] = active[e];
+          active[e] = next_table[e];
+        end
+        switch_cycle   = cycle;
         switch_pending = 1'b0;
       end
       return 1'b1;
     endfunction
 
-    function frame_result stage(input longint frame);
-      if (!staging.exists(frame)) staging[frame] = new(frame);
-      return staging[frame];
-    endfunction
-
+    // Read every link at the release and judge the frame
     function void finalize(input longint frame, input longint cycle);
       frame_result result;
-      result = stage(frame);
-      staging.delete(frame);
+      bit any_err;
+      result = new(frame);
       result.release_cycle = cycle;
+      any_err = 1'b0;
       for (int l = 0; l < NUM_LINKS; l++) begin
-        if (overflow_open[l] && frame >= overflow_low[l] && frame <= overflow_high[l]) begin
-          result.overflow_mark[l] = 1'b1;
+        frame_state s;
+        s = state(l, frame);
+        states[l].delete(frame);
+        for (int i = 0; i < stored[l].size(); i++) begin
+          if (stored[l][i].freed < 0 && stored[l][i].frame == frame) stored[l][i].freed = cycle;
+          else if (stored[l][i].freed < 0 && stored[l][i].frame < frame) begin
+            stimulus_error(
+                $sformatf(
+                "link %0d holds frame %0d at the release of %0d", l, stored[l][i].frame, frame));
+          end
         end
-        if (overflow_open[l] && frame >= overflow_high[l]) overflow_open[l] = 1'b0;
+        for (int c = 0; c < CH_PER_LINK; c++) begin
+          if (s.energy[c] == 0) continue;
+          if (l < NUM_XLINKS) result.energy[l*CH_PER_LINK+c] = s.energy[c];
+          else result.tile[(l-NUM_XLINKS)*CH_PER_LINK+c] = s.energy[c];
+        end
+        for (int a = 0; a < NUM_AUX; a++) begin
+          if (s.aux[a] > result.aux[a]) result.aux[a] = s.aux[a];
+        end
+        result.link_err[l] = 1'b1;
+        if (s.marked) bump(l, LCNT_INCOMPLETE, cycle);
+        else if (!s.in_time) bump(l, LCNT_MISSING, cycle);
+        else if (!s.closed) bump(l, LCNT_INCOMPLETE, cycle);
+        else result.link_err[l] = 1'b0;
+        if (result.link_err[l]) any_err = 1'b1;
+      end
+      if (any_err) begin
+        align_error_count++;
+        if (cycle > last_event_cycle) last_event_cycle = cycle;
       end
       released.push_back(result);
       released_count++;
     endfunction
 
-    // Close the accounts of a released frame once the stored uncertain hits are known
-    function void account(input frame_result result, input int stored[NUM_LINKS],
-                          input longint cycle, output bit link_err[NUM_LINKS]);
-      bit any_err;
-      any_err = 1'b0;
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        bit seen;
-        bit closed;
-        seen   = result.seen[l] || stored[l] > 0;
-        closed = result.closed[l];
-        for (int i = 0; i < stored[l]; i++) begin
-          if (result.maybe[l][i].last) closed = 1'b1;
-        end
-        for (int i = stored[l]; i < result.maybe[l].size(); i++) bump(l, LCNT_LATE, cycle);
-        link_err[l] = result.overflow_mark[l];
-        if (!seen) begin
-          bump(l, LCNT_MISSING, cycle);
-          link_err[l] = 1'b1;
-        end else if (!closed) begin
-          bump(l, LCNT_INCOMPLETE, cycle);
-          link_err[l] = 1'b1;
-        end
-        if (link_err[l]) any_err = 1'b1;
+    // Records whose write falls in this cycle are checked now, with R_w known
+    function void step_check(input longint cycle);
+      while (pending.size() > 0 && pending[0].cycle + WRITE_DELAY <= cycle) begin
+        arrival a;
+        a = pending.pop_front();
+        check_record(a.link, a.word, a.cycle);
       end
-      if (any_err) begin
-        align_error_count++;
-        last_event_cycle = cycle;
+      if (flush_due && flush_cycle == cycle) begin
+        flush_due = 1'b0;
+        flush();
       end
     endfunction
 
-    // Reader, one record per link and cycle for frames in the staging window
-    function void step_read(input longint cycle);
+    // Entries of frames after C leave the buffers, and frames after C that had records are marked
+    function void flush();
       for (int l = 0; l < NUM_LINKS; l++) begin
-        buffered head;
-        if (queue[l].size() == 0) continue;
-        head = queue[l][0];
-        if (head.frame >= rel_next + STAGE_FRAMES || head.arrival >= cycle) continue;
-        void'(queue[l].pop_front());
-        read_record(l, head, cycle);
-      end
-    endfunction
-
-    function void read_record(input int link, input buffered head, input longint cycle);
-      frame_result result;
-      longint bound;
-      int kind;
-      int channel;
-      bit last;
-      bit protocol;
-      kind = head.word[23:21];
-      channel = head.word[19:16];
-      last = head.word[20];
-
-      if (head.frame < rel_next) begin
-        bump(link, LCNT_LATE, cycle);
-        return;
-      end
-      protocol = content_error(link, head.word);
-
-      // Decide whether the record is stored before its release for certain
-      bound = head.arrival + PORT_TO_STORE;
-      if (cycle + READ_TO_STORE > bound) bound = cycle + READ_TO_STORE;
-      result = stage(head.frame);
-      if (bound >= release_cycle(head.frame)) begin
-        if (relaxed.exists(
-                head.frame * 64 + link
-            ) && !protocol && kind == KIND_HIT && entry_of(
-                link, channel, head.frame
-            ) [31] && !result.hit_seen[link][channel]) begin
-          maybe_hit hit;
-          hit = new();
-          hit.tile = link >= NUM_XLINKS;
-          hit.index = hit.tile ? (link - NUM_XLINKS) * CH_PER_LINK + channel :
-              link * CH_PER_LINK + channel;
-          hit.energy = energy_of(link, head);
-          hit.last = last;
-          result.hit_seen[link][channel] = 1'b1;
-          result.maybe[link].push_back(hit);
-        end else begin
-          stimulus_error($sformatf(
-                         "link %0d record %08h for frame %0d read in cycle %0d, too close to its release in cycle %0d",
-                         link,
-                         head.word,
-                         head.frame,
-                         cycle,
-                         release_cycle(
-                             head.frame
-                         )
-                         ));
+        longint f;
+        for (int i = 0; i < stored[l].size(); i++) begin
+          if (stored[l][i].freed < 0 && stored[l][i].frame > flush_frame) begin
+            stored[l][i].freed = flush_release;
+            bump(l, LCNT_FLUSHED, flush_cycle);
+          end
         end
-        return;
-      end
-
-      // Mark the frame, also for records dropped here, since they still reach the staging write
-      result.seen[link] = 1'b1;
-      if (last) result.closed[link] = 1'b1;
-      if (protocol) begin
-        bump(link, LCNT_PROTOCOL, cycle);
-        return;
-      end
-
-      case (kind)
-        KIND_HIT: begin
-          if (!entry_of(link, channel, head.frame) [31]) begin
-            bump(link, LCNT_PROTOCOL, cycle);
-          end else if (result.hit_seen[link][channel]) begin
-            bump(link, LCNT_DUPLICATE, cycle);
-          end else begin
-            result.hit_seen[link][channel] = 1'b1;
-            if (link < NUM_XLINKS) begin
-              result.energy[link*CH_PER_LINK+channel] = energy_of(link, head);
-            end else begin
-              result.tile[(link-NUM_XLINKS)*CH_PER_LINK+channel] = energy_of(link, head);
+        if (states[l].first(f)) begin
+          do begin
+            frame_state s;
+            s = states[l][f];
+            if (f > flush_frame && s.in_time) begin
+              s.marked = 1'b1;
+              for (int c = 0; c < CH_PER_LINK; c++) s.energy[c] = 0;
+              for (int a = 0; a < NUM_AUX; a++) s.aux[a] = 0;
             end
-          end
+          end while (states[l].next(
+              f
+          ));
         end
-        KIND_AUX: begin
-          if (result.aux_seen[link][channel]) begin
-            bump(link, LCNT_DUPLICATE, cycle);
-          end else begin
-            result.aux_seen[link][channel] = 1'b1;
-            if (int'(head.word[15:0]) > result.aux[channel]) result.aux[channel] = head.word[15:0];
-          end
+      end
+    endfunction
+
+    function int held(input int link, input longint at);
+      int total;
+      total = 0;
+      while (stored[link].size() > 0 && stored[link][0].freed >= 0 &&
+             stored[link][0].freed < at - 64) begin
+        void'(stored[link].pop_front());
+      end
+      for (int i = 0; i < stored[link].size(); i++) begin
+        if (stored[link][i].arrival < at &&
+            (stored[link][i].freed < 0 || stored[link][i].freed > at)) begin
+          total++;
         end
-        default: ;
-      endcase
+      end
+      return total;
     endfunction
 
-    // Flag record contents that the reader refuses
-    function bit content_error(input int link, input logic [31:0] word);
-      int kind;
-      kind = word[23:21];
-      if (kind > KIND_SYNC) return 1'b1;
-      if (kind == KIND_AUX && (link < NUM_XLINKS || word[19:16] >= NUM_AUX)) return 1'b1;
-      return kind == KIND_EMPTY && !word[20];
-    endfunction
-
-    // Table and sample count that apply to a frame
-    function logic [31:0] entry_of(input int link, input int channel, input longint frame);
-      if (switch_pending && frame >= commit_frame) return next_table[link*CH_PER_LINK+channel];
-      return active[link*CH_PER_LINK+channel];
-    endfunction
-
-    function int energy_of(input int link, input buffered head);
-      logic [31:0] entry;
-      int samples;
-      entry   = entry_of(link, head.word[19:16], head.frame);
-      samples = (switch_pending && head.frame >= commit_frame) ? next_nsamples : nsamples;
-      return calibrate(head.word[15:0], entry[15:0], entry[30:16], samples);
+    // Table in use by the link at its check
+    function logic [31:0] entry_at(input int link, input int channel, input longint frame,
+                                   input longint check, output int samples);
+      int e;
+      e = link * CH_PER_LINK + channel;
+      if (switch_pending) begin
+        if (frame >= commit_frame) table_new[link] = 1'b1;
+        samples = table_new[link] ? next_nsamples : nsamples;
+        return table_new[link] ? next_table[e] : active[e];
+      end
+      if (switch_cycle >= 0 && switch_cycle > check && !table_new[link] && frame < commit_frame)
+      begin
+        samples = old_nsamples;
+        return old_table[e];
+      end
+      samples = nsamples;
+      return active[e];
     endfunction
 
     // Classification of a record at the link port
     function void arrive(input int link, input logic [31:0] word, input longint cycle);
-      int kind;
-      bit last;
-      logic [7:0] step8;
-      longint step;
-      longint frame;
-      buffered entry;
-      kind = word[23:21];
-      last = word[20];
-
+      arrival a;
       if (synced && cycle >= sync_cycle && cycle < sync_cycle + SYNC_SETTLE) begin
         stimulus_error($sformatf("link %0d record in cycle %0d, next to the frame sync", link, cycle
                        ));
         return;
       end
-      if (!synced) begin
-        bump(link, LCNT_UNLOCKED, cycle);
+      a = new();
+      a.link = link;
+      a.word = word;
+      a.cycle = cycle;
+      pending.push_back(a);
+    endfunction
+
+    // The checks of "Classification" in their order
+    function void check_record(input int link, input logic [31:0] word, input longint at);
+      int kind;
+      int channel;
+      bit last;
+      logic [7:0] step8;
+      longint step;
+      longint frame;
+      longint check;
+      logic [31:0] entry;
+      int samples;
+      frame_state s;
+      kind = word[23:21];
+      channel = word[19:16];
+      last = word[20];
+      check = at + CHECK_DELAY;
+
+      if (!synced || at < sync_cycle) begin
+        bump(link, LCNT_UNLOCKED, check);
         return;
       end
-
-      // Sync records lock and relock
       if (kind == KIND_SYNC) begin
-        frame = extend(word[15:0]);
-        if (!locked[link]) begin
-          locked[link] = 1'b1;
-        end else if (frame != cur[link] + 1) begin
-          bump(link, LCNT_PROTOCOL, cycle);
-        end
+        frame = extend(word[15:0], at);
+        if (locked[link] && frame != cur[link] + 1) bump(link, LCNT_PROTOCOL, check);
+        locked[link] = 1'b1;
         cur[link] = frame - 1;
         cur_closed[link] = 1'b1;
         return;
       end
       if (!locked[link]) begin
-        bump(link, LCNT_UNLOCKED, cycle);
+        bump(link, LCNT_UNLOCKED, check);
         return;
       end
 
@@ -459,47 +472,80 @@ package tct_link_model_pkg;
       step8 = word[31:24] - cur[link][7:0];
       step  = longint'($signed(step8));
       frame = cur[link] + step;
-
-      // Check arrival in order, the first check that applies decides
-      if (rel_next - frame > LINK_LOST_LIMIT) begin
-        locked[link] = 1'b0;
-        bump(link, LCNT_LATE, cycle);
-        return;
-      end
       if (step < 0 || (step == 0 && cur_closed[link])) begin
-        bump(link, LCNT_DUPLICATE, cycle);
+        bump(link, LCNT_DUPLICATE, check);
         return;
       end
-      if (frame - rel_next >= LINK_EARLY_LIMIT) begin
-        bump(link, LCNT_PROTOCOL, cycle);
+      if (frame >= rel_next + LINK_FAR_LIMIT) begin
+        bump(link, LCNT_PROTOCOL, check);
         return;
       end
-      if (step > 0) begin
-        cur[link] = frame;
-        cur_closed[link] = 1'b0;
+      cur[link] = frame;
+      cur_closed[link] = last;
+      if (frame < rel_next - LINK_LOST_LIMIT) begin
+        locked[link] = 1'b0;
+        bump(link, LCNT_LATE, check);
+        return;
       end
-      if (last) cur_closed[link] = 1'b1;
       if (frame < rel_next) begin
-        bump(link, LCNT_LATE, cycle);
+        bump(link, LCNT_LATE, check);
+        return;
+      end
+      s = state(link, frame);
+      if (frame > rel_next + LINK_EARLY_LIMIT) begin
+        s.marked = 1'b1;
+        bump(link, LCNT_PROTOCOL, check);
         return;
       end
 
-      if (queue[link].size() >= LINK_BUF_DEPTH) begin
-        bump(link, LCNT_OVERFLOW, cycle);
-        if (!overflow_open[link]) begin
-          overflow_open[link] = 1'b1;
-          overflow_low[link]  = frame;
-          overflow_high[link] = frame;
-        end else if (frame > overflow_high[link]) begin
-          overflow_high[link] = frame;
-        end
+      // Arrived in time
+      entry = entry_at(link, channel, frame, check, samples);
+      if (!channel_known[link] || frame != channel_frame[link]) begin
+        channel_known[link] = 1'b1;
+        channel_frame[link] = frame;
+        channel_seen[link] = '0;
+        line_seen[link] = '0;
+      end
+      s.in_time = 1'b1;
+      if (last) s.closed = 1'b1;
+      if (kind > KIND_SYNC || (kind == KIND_AUX && (link < NUM_XLINKS || channel >= NUM_AUX)) ||
+          (kind == KIND_EMPTY && !last) || (kind == KIND_HIT && !entry[31])) begin
+        bump(link, LCNT_PROTOCOL, check);
         return;
       end
-      entry = new();
-      entry.frame = frame;
-      entry.word = word;
-      entry.arrival = cycle;
-      queue[link].push_back(entry);
+      if (kind == KIND_EMPTY) return;
+      if ((kind == KIND_HIT && channel_seen[link][channel]) ||
+          (kind == KIND_AUX && line_seen[link][channel])) begin
+        bump(link, LCNT_DUPLICATE, check);
+        return;
+      end
+      if (kind == KIND_HIT) channel_seen[link][channel] = 1'b1;
+      else line_seen[link][channel] = 1'b1;
+
+      // Keep the buffer in frame order after a relock to an earlier frame
+      if (has_stored[link] && frame < last_stored[link]) begin
+        s.marked = 1'b1;
+        bump(link, LCNT_DUPLICATE, check);
+        return;
+      end
+      if (held(link, at) >= LINK_BUF_DEPTH) begin
+        s.marked = 1'b1;
+        bump(link, LCNT_OVERFLOW, check);
+        return;
+      end
+      begin
+        stored_entry e;
+        e = new();
+        e.arrival = at;
+        e.frame = frame;
+        e.freed = -1;
+        stored[link].push_back(e);
+        has_stored[link]  = 1'b1;
+        last_stored[link] = frame;
+      end
+      if (kind == KIND_HIT)
+        s.energy[channel] = calibrate(word[15:0], entry[15:0], entry[30:16], samples);
+      else s.aux[channel] = word[15:0];
     endfunction
   endclass
 

@@ -19,11 +19,15 @@ MONITOR_BASES = {
     "COMPACT": "OVERFLOW_COUNT",
     "READOUT": "EVENT_COUNT",
     "TIMEBASE": "SYNC_MISMATCH",
+    "SOURCE": "SOURCE_COUNT",
+    "HIST_RATE": "HIST_RATE",
+    "HIST_ENERGY": "HIST_ENERGY",
 }
 
 # Package strides, by register and index letter
 STRIDES = {
     "SINGLE_STRIDE": ("SINGLE_CTRL", "i"),
+    "PAIR_STRIDE": ("PAIR_CTRL", "i"),
     "MON_LINK_STRIDE": ("LINK_COUNT", "l"),
 }
 

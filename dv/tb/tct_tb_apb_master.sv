@@ -108,6 +108,19 @@ module tct_tb_apb_master
     o_pstrb   = '0;
   endfunction
 
+  // Histogram bin reads take one wait state, every other transfer none
+  function automatic int expected_wait_states(transfer_t transfer);
+    int rate_end;
+    int energy_end;
+    rate_end   = int'(MON_HIST_RATE_BASE) + 4 * NUM_XTALS;
+    energy_end = int'(MON_HIST_ENERGY_BASE) + 4 * HIST_BINS;
+    if (transfer.write || transfer.addr[1:0] != 2'b00) return 0;
+    if (int'(transfer.addr) >= int'(MON_HIST_RATE_BASE) && int'(transfer.addr) < rate_end) return 1;
+    if (int'(transfer.addr) >= int'(MON_HIST_ENERGY_BASE) && int'(transfer.addr) < energy_end)
+      return 1;
+    return 0;
+  endfunction
+
   // Run one transfer from a falling edge, return at the falling edge after it
   task automatic run(transfer_t transfer, item_e kind);
     int setup_cycle;
@@ -150,8 +163,9 @@ module tct_tb_apb_master
 
     // Check the outcome
     if (waited > WAIT_LIMIT) problem = $sformatf("no PREADY after %0d cycles", WAIT_LIMIT);
-    else if (wait_states > 0) problem = $sformatf("%0d wait states", wait_states);
-    else if (kind == ITEM_APB && setup_cycle != transfer.cycle) begin
+    else if (wait_states != expected_wait_states(transfer)) begin
+      problem = $sformatf("%0d wait states", wait_states);
+    end else if (kind == ITEM_APB && setup_cycle != transfer.cycle) begin
       problem = $sformatf("setup phase in cycle %0d", setup_cycle);
     end else if (error !== transfer.error) problem = $sformatf("PSLVERR is %b", error);
     else if (!transfer.write && transfer.check_data && rdata !== transfer.data) begin

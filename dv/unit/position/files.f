@@ -1,0 +1,11 @@
++define+TCT_BUILD_SMALL
+../../../rtl/tct_pkg.sv
+../../../rtl/tct_position_rom_pkg.sv
+../../../rtl/tct_position_delay.sv
+../../../rtl/tct_position_recip.sv
+../../../rtl/tct_position_cordic.sv
+../../../rtl/tct_position_lane.sv
+../../../rtl/tct_position_geometry.sv
+../../../rtl/tct_position.sv
+tct_position_ref_pkg.sv
+tb_tct_position.sv

@@ -11,9 +11,12 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import (  # noqa: E402
-    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC,
-    WORD_READY_FRAMES, AmbiguousStimulus, link_record)
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY,
+    KIND_HIT, KIND_SYNC, LATE, LINK_EARLY_LIMIT, MISSING, OVERFLOW, PROTOCOL, WORD_READY_FRAMES,
+    AmbiguousStimulus, link_record)
 from clusters import calibrate  # noqa: E402
+from links import WRITE_DELAY  # noqa: E402
+import position  # noqa: E402
 import regs  # noqa: E402
 from tct_model import Stimulus, Transfer, format_apb, run_model  # noqa: E402
 
@@ -28,6 +31,10 @@ LEAD_MAX = 56
 
 # Frames between a late frame and the next frame its front end sends
 LATE_RESUME = 20
+
+# Link counters that stay at 0 while a link keeps to the latency rules
+ERROR_COUNTERS = {"LATE": LATE, "MISSING": MISSING, "DUPLICATE": DUPLICATE, "INCOMPLETE": INCOMPLETE,
+                  "PROTOCOL": PROTOCOL, "OVERFLOW": OVERFLOW, "FLUSHED": FLUSHED}
 
 # Records one link may carry, per frame and over a run of frames
 LINK_FRAME_LIMIT = 10
@@ -92,6 +99,11 @@ class Generator:
         self.quiet_frames = set()
         self.sync_cycle = SYNC_CYCLE
         self.sync_frame = self.case["sync_frame"]
+        self.link_leads = {}
+        self.link_plans = {}
+        self.quiet_links = []
+        self.frame_checks = []
+        self.counter_checks = []
 
     def log(self, text):
         print(f"gen: {text}", flush=True)
@@ -181,6 +193,7 @@ class Generator:
             values[base + regs.SINGLE_XMIN] = single.get("xmin", -32) & 0x3F
             for n, coefficient in enumerate(single.get("pde", [0, 0, 0, 0])):
                 values[base + regs.SINGLE_PDE + 4 * n] = coefficient & 0xFFFFFFFF
+        values.update(self.unit_registers())
         for bit, source in c["trig_map"].items():
             values[regs.TRIG_MAP + 4 * int(bit)] = source
         for bit, factor in c["prescale"].items():
@@ -286,6 +299,9 @@ class Generator:
         return True
 
     def in_quiet(self, frame, deposits):
+        for c, r, _ in deposits:
+            if self.link_quiet(self.build.crystal(c, r) // CH_PER_LINK, frame):
+                return True
         for qframe, qcol, qrow, margin in self.quiet:
             if abs(frame - qframe) <= margin:
                 for c, r, _ in deposits:
@@ -340,10 +356,15 @@ class Generator:
         for frame in self.physics_frames():
             for _ in range(self.poisson(c["tiles_per_frame"])):
                 tile = self.rng.randrange(b.num_tiles)
-                self.tiles.setdefault(frame, {})[tile] = self.rng.randint(30, 3000)
+                raw = self.rng.randint(30, 3000)
+                if not self.link_quiet(b.num_xlinks + tile // CH_PER_LINK, frame):
+                    self.tiles.setdefault(frame, {})[tile] = raw
             for _ in range(self.poisson(c["aux_per_frame"])):
                 link = b.num_xlinks + self.rng.randrange(b.num_hlinks)
-                self.aux.setdefault(frame, {}).setdefault(link, {})[self.rng.randrange(3)] = self.rng.randint(1, 0xFFFF)
+                value = self.rng.randint(1, 0xFFFF)
+                line = self.rng.randrange(3)
+                if not self.link_quiet(link, frame):
+                    self.aux.setdefault(frame, {}).setdefault(link, {})[line] = value
 
     # Records of one link and frame
     def frame_records(self, link, frame):
@@ -379,11 +400,13 @@ class Generator:
         for link in range(b.num_links):
             lead = self.rng.randint(LEAD_MIN, LEAD_MAX)
             sync_offset = self.rng.randrange(SYNC_EVERY)
+            lead = self.link_leads.get(link, lead)
             cycle = 2
             frame = self.counter_at(2) - 48 + lead
             synced_once = False
             while frame < last_frame:
                 due = self.release_cycle(frame) - 2 * lead + self.rng.randint(0, 1)
+                free = cycle
                 cycle = max(cycle, due)
                 if cycle > self.end_cycle:
                     break
@@ -392,12 +415,13 @@ class Generator:
                 if not synced_once and cycle > self.sync_cycle + 4:
                     words.append(link_record(frame, KIND_SYNC, 0, 0, frame))
                     synced_once = True
-                elif (frame - sync_offset) % SYNC_EVERY == 0:
+                elif (frame - sync_offset) % SYNC_EVERY == 0 and not self.link_quiet(link, frame):
                     words.append(link_record(frame, KIND_SYNC, 0, 0, frame))
                 records = self.frame_records(link, frame)
                 if edit:
                     records, cycle = self.apply_edit(edit, link, frame, records, cycle)
                 words += records
+                cycle = self.planned_cycle(link, frame, cycle, free, len(words), blocked)
                 for word in words:
                     while cycle in blocked:
                         cycle += 1
@@ -462,6 +486,145 @@ class Generator:
                 return [r & ~(1 << 20) for r in records] + [link_record(frame, 6, 1, 0, 0)], cycle
             return [extra] + records, cycle
         raise SystemExit(f"gen: unknown link edit {kind}")
+
+    # Link bursts, arrival limits and realignment
+    def link_quiet(self, link, frame):
+        return any(l == link and first <= frame <= last for l, first, last in self.quiet_links)
+
+    def planned_cycle(self, link, frame, cycle, free, count, blocked):
+        """First cycle of a frame whose records the case places exactly"""
+        plan = self.link_plans.get((link, frame))
+        if plan is None:
+            return cycle
+        start = plan["first"] if "first" in plan else plan["last"] - count + 1
+        if start < free or any(start <= c < start + count for c in blocked):
+            raise SystemExit(f"gen: link {link} frame {frame} cannot start in cycle {start}, "
+                             f"the link is busy until cycle {free}")
+        return start
+
+    def early_limit_cycle(self, frame):
+        """First arrival cycle at which the frame is no more than 64 frames beyond R_w"""
+        return self.release_cycle(frame - LINK_EARLY_LIMIT - 1) - WRITE_DELAY
+
+    def latest_cycle(self, frame):
+        return self.release_cycle(frame) - WRITE_DELAY - 1
+
+    def hold_link(self, link, first, last, lead=None):
+        self.quiet_links.append((link, first, last))
+        if lead is not None:
+            if lead > LINK_EARLY_LIMIT + 6:
+                raise SystemExit(f"gen: link {link} would run beyond the early limit")
+            self.link_leads[link] = max(self.link_leads.get(link, 0), lead)
+
+    def expect_link_counters(self, link, counters, value=0):
+        for counter in counters:
+            self.counter_checks.append((regs.LINK_COUNT + 0x20 * link + 4 * counter, value))
+
+    def directed_link(self, kind, item, frame):
+        if kind == "link_burst":
+            self.directed_burst_links(item, frame)
+        elif kind == "arrival":
+            self.directed_arrival(item, frame)
+        elif kind == "realign":
+            self.directed_realign(item, frame)
+        elif kind == "clear_counters":
+            self.next_apb = max(self.next_apb, self.cycle_of(frame))
+            self.write(regs.MON_CTRL, 2)
+            self.next_apb += 2
+        else:
+            return False
+        return True
+
+    def directed_burst_links(self, item, frame):
+        """Back-to-back frames of every channel, the last record a given number of frames early"""
+        b = self.build
+        frames = item.get("frames", 8)
+        early = item.get("early", 0)
+        lo, hi = item.get("energy", [20, 3000])
+        links = list(range(b.num_xlinks)) if item.get("links") == "crystal" else item["links"]
+        for link in links:
+            crystal = link < b.num_xlinks
+            per_frame = CH_PER_LINK if crystal else CH_PER_LINK + 3
+            end = self.latest_cycle(frame + frames - 1) - 2 * early
+            start = end - frames * per_frame + 1
+            lead = (self.release_cycle(frame - 1) + 3 - start + 1) // 2 + 1
+            self.hold_link(link, frame - LINK_EARLY_LIMIT - 8, frame + frames + 8, lead)
+            for k in range(frames):
+                f = frame + k
+                for channel in range(CH_PER_LINK):
+                    energy = self.rng.randint(lo, hi)
+                    if crystal:
+                        col, row = self.build.position(link * CH_PER_LINK + channel)
+                        self.deposit_exact(f, col, row, energy)
+                    else:
+                        tile = (link - b.num_xlinks) * CH_PER_LINK + channel
+                        entry = link * CH_PER_LINK + channel
+                        self.tiles.setdefault(f, {})[tile] = self.raw_for(entry, energy, True)
+                if not crystal:
+                    amplitudes = item.get("aux", [1000, 1000, 1000])
+                    self.aux.setdefault(f, {})[link] = {line: amplitudes[line] for line in range(3)}
+                self.link_plans[(link, f)] = {"first": start + k * per_frame}
+                if item.get("check", True):
+                    self.frame_checks.append((f, 0))
+            if item.get("check", True):
+                self.expect_link_counters(link, ERROR_COUNTERS.values())
+            self.log(f"link {link} burst of frames {frame} to {frame + frames - 1} in cycles {start} to {end}")
+
+    def directed_arrival(self, item, frame):
+        """One frame placed at the early limit or at the latest arrival, shifted by whole cycles"""
+        link = item["link"]
+        shift = item.get("shift", 0)
+        for channel, energy in item["hits"]:
+            col, row = self.build.position(link * CH_PER_LINK + channel)
+            self.deposit_exact(frame, col, row, energy)
+        if item["at"] == "early_limit":
+            self.hold_link(link, frame - 4, frame + 4, LINK_EARLY_LIMIT + 6)
+            self.link_plans[(link, frame - 1)] = {"first": self.early_limit_cycle(frame - 1)}
+            self.link_plans[(link, frame)] = {"first": self.early_limit_cycle(frame) + shift}
+        else:
+            self.hold_link(link, frame - 4, frame + 6)
+            self.link_plans[(link, frame)] = {"last": self.latest_cycle(frame) + shift}
+        if "flag" in item:
+            self.frame_checks.append((frame, item["flag"]))
+        if "counters" in item:
+            for name, counter in ERROR_COUNTERS.items():
+                self.expect_link_counters(link, (counter,), item["counters"].get(name, 0))
+        window = min(self.case["hit_window"], 4) + 2
+        self.quiet_frames.update(range(frame - window, frame + window + 1))
+
+    def directed_realign(self, item, frame):
+        """ALIGN_DELAY changed with the trigger port off, C near the given frame"""
+        value = item["align_delay"]
+        delay = self.release_delay(frame)
+        self.next_apb = max(self.next_apb, self.pending_until + 2,
+                            self.cycle_of(frame - COMMIT_LEAD + delay - 1) - 4 * APB_SPACING)
+        self.write(regs.CTRL, 0, phase=1)
+        self.write(regs.ALIGN_DELAY, value)
+        self.read(regs.ALIGN_DELAY)
+        commit_frame = self.commit(self.block_sync_frame)
+        self.delay_changes.append((commit_frame, value))
+        self.log(f"ALIGN_DELAY {delay} to {value} at commit frame {commit_frame}")
+        self.next_apb = max(self.next_apb, self.pending_until + 2)
+        self.read(regs.COMMIT_STATUS)
+        self.read(regs.FRAME)
+        self.write(regs.CTRL, 1, phase=1)
+
+    def check_link_expectations(self, model):
+        """Outcomes that the case states, against the model"""
+        failures = 0
+        for frame, flag in self.frame_checks:
+            released = model.released.get(frame)
+            if released is None or released[1] != flag:
+                self.log(f"frame {frame} is expected released with flag {flag}, the model gives {released}")
+                failures += 1
+        for address, value in self.counter_checks:
+            if model.final_counters[address] != value:
+                self.log(f"counter {address:04x} is expected {value}, the model gives {model.final_counters[address]}")
+                failures += 1
+        if self.frame_checks or self.counter_checks:
+            self.log(f"{len(self.frame_checks)} frame flags and {len(self.counter_checks)} counters checked, "
+                     f"{failures} wrong")
+        return failures == 0
 
     # L1 accepts
     def accepts(self):
@@ -537,7 +700,7 @@ class Generator:
                 self.directed_full_load(item, frame)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
-            else:
+            elif not self.directed_unit(kind, item, frame) and not self.directed_link(kind, item, frame):
                 raise SystemExit(f"gen: unknown directed item {kind}")
 
     def register_address(self, name):
@@ -551,7 +714,12 @@ class Generator:
                            "PDE_C1": regs.SINGLE_PDE + 4, "PDE_C2": regs.SINGLE_PDE + 8,
                            "PDE_C3": regs.SINGLE_PDE + 12}
                 return base + stride * index + offsets[field]
-        for prefix, base in (("TRIG_MAP", regs.TRIG_MAP), ("PRESCALE", regs.PRESCALE)):
+        if name.startswith("PAIR") and name[4].isdigit():
+            index = int(name[4])
+            return regs.PAIR_BASE + regs.PAIR_STRIDE * index + getattr(regs, "PAIR_" + name[6:])
+        for prefix, base in (("TRIG_MAP", regs.TRIG_MAP), ("PRESCALE", regs.PRESCALE), ("GEO_COL", regs.GEO_COL),
+                             ("GEO_ROW", regs.GEO_ROW), ("HODO_MATCH", regs.HODO_MATCH),
+                             ("HODO_RANGE", regs.HODO_RANGE)):
             if name.startswith(prefix):
                 return base + 4 * int(name[len(prefix):])
         return getattr(regs, name)
@@ -560,16 +728,31 @@ class Generator:
         """Shadow writes and a commit whose frame C lands near the given frame"""
         delay = self.release_delay(frame)
         writes = [(self.register_address(n), v) for n, v in item["set"].items()]
-        at = self.cycle_of(frame - COMMIT_LEAD + delay - 1) - APB_SPACING * (len(writes) + 1)
+        table = self.table_changes(item.get("cal", {}))
+        at = self.cycle_of(frame - COMMIT_LEAD + delay - 1) - APB_SPACING * (len(writes) + len(table) + 1)
         self.next_apb = max(self.next_apb, self.pending_until + 2, at)
         for address, value in writes:
             self.write(address, value & 0xFFFFFFFF)
             self.read(address)
+        for entry, value in table:
+            self.write(regs.CAL_TABLE + 4 * entry, value)
         commit_frame = self.commit(self.block_sync_frame)
         self.log(f"commit for frame {commit_frame}")
         self.read(regs.COMMIT_STATUS, at=self.pending_until + 2)
         self.read(regs.IRQ_STATUS)
         self.write(regs.IRQ_STATUS, 1)
+
+    def table_changes(self, change):
+        """Calibration entries of the given links with their gains scaled"""
+        entries = []
+        for link in change.get("links", []):
+            for channel in range(CH_PER_LINK):
+                entry = link * CH_PER_LINK + channel
+                if entry in self.cal:
+                    gain, pedestal = self.cal[entry]
+                    gain = min(max(int(gain * change["gain_scale"]), 1), 0x7FFF)
+                    entries.append((entry, 1 << 31 | gain << 16 | pedestal))
+        return entries
 
     def directed_apb(self, item, frame):
         """Transfers from the case file, written as [op, address, data, strobe]"""
@@ -645,6 +828,168 @@ class Generator:
         physics_start = self.program(self.block_sync_frame)
         self.physics.append((physics_start, physics_start + item["frames_after"]))
         return physics_start
+
+    # Position, hodoscope, pair, multiplicity, calibration and histogram settings
+    def unit_registers(self):
+        """Shadow registers and tables that the case sets"""
+        b = self.build
+        c = self.case
+        values = {}
+        names = {"ctrl": "CTRL", "emin": "EMIN", "emax": "EMAX", "nmin": "NMIN", "sum_min": "SUM_MIN",
+                 "sum_max": "SUM_MAX", "diff_max": "DIFF_MAX", "edist_f": "EDIST_F",
+                 "edist_threshold": "EDIST_THRESHOLD", "coplanar_max": "COPLANAR_MAX", "window": "WINDOW"}
+        columns, rows = self.geometry()
+        for i, pair in enumerate(c.get("pairs", [])[:b.num_pairs]):
+            base = regs.PAIR_BASE + regs.PAIR_STRIDE * i
+            for key, value in pair.items():
+                if isinstance(value, dict):
+                    value = self.angle_difference(columns, rows, value["angle_difference"]) + value.get("plus", 0)
+                values[base + getattr(regs, "PAIR_" + names[key])] = value
+        plain = {
+            "hodo": {"hit_threshold": regs.HODO_HIT_THRESHOLD, "tile_threshold": regs.HODO_TILE_THRESHOLD,
+                     "persist": regs.HODO_PERSIST},
+            "mult": {"ctrl": regs.MULT_CTRL, "emin": regs.MULT_EMIN, "emax": regs.MULT_EMAX,
+                     "nmin": regs.MULT_NMIN, "window": regs.MULT_WINDOW},
+            "calib": {"ctrl": regs.CALIB_CTRL, "led_threshold": regs.LED_THRESHOLD,
+                      "cosmic_threshold": regs.COSMIC_THRESHOLD, "cosmic_window": regs.COSMIC_WINDOW,
+                      "pulser_step": regs.PULSER_STEP},
+            "hist": {"ctrl": regs.HIST_CTRL},
+        }
+        for group, fields in plain.items():
+            for key, value in c.get(group, {}).items():
+                if key in fields:
+                    values[fields[key]] = value
+        mult = c.get("mult", {})
+        if any(k in mult for k in ("top_min", "bottom_min", "total_min")):
+            values[regs.MULT_MIN] = (mult.get("top_min", 0) | mult.get("bottom_min", 0) << 8
+                                     | mult.get("total_min", 0) << 16)
+        tables = c.get("hodo_tables", {})
+        if "random" in tables:
+            rng = random.Random(tables["random"])
+            for entry in range(2 * b.tiles):
+                values[regs.HODO_MATCH + 4 * entry] = rng.randrange(1 << b.tiles)
+            for entry in range(4 * b.tiles):
+                if tables.get("wide"):
+                    low = rng.randint(-b.half_cols - 1, 0)
+                    high = rng.randint(0, b.half_cols + 1)
+                else:
+                    low = rng.randint(-b.half_cols - 1, b.half_cols)
+                    high = rng.randint(low - 2, b.half_cols + 1)
+                values[regs.HODO_RANGE + 4 * entry] = (low & 0x3F) | (high & 0x3F) << 8
+        for entry, mask in c.get("hodo_match", {}).items():
+            values[regs.HODO_MATCH + 4 * int(entry)] = mask
+        for entry, (low, high) in c.get("hodo_range", {}).items():
+            values[regs.HODO_RANGE + 4 * int(entry)] = (low & 0x3F) | (high & 0x3F) << 8
+        if "geometry" in c:
+            for col, value in enumerate(columns):
+                values[regs.GEO_COL + 4 * col] = value & 0xFFFF
+            for row, value in enumerate(rows):
+                values[regs.GEO_ROW + 4 * row] = value & 0xFFFF
+        return values
+
+    def geometry(self):
+        """Column and row positions that the case loads, the defaults otherwise"""
+        b = self.build
+        columns = position.default_columns(b)
+        rows = position.default_rows(b)
+        geometry = self.case.get("geometry", {})
+        if "random" in geometry:
+            rng = random.Random(geometry["random"])
+            columns = sorted(rng.randrange(-32768, 32768) for _ in range(b.cols))
+            bottom = sorted(rng.randrange(-32768, 0) for _ in range(b.half_rows))
+            top = sorted(rng.randrange(1, 32768) for _ in range(b.half_rows))
+            rows = bottom + top
+        for col, value in geometry.get("cols", {}).items():
+            columns[int(col)] = value
+        for row, value in geometry.get("rows", {}).items():
+            rows[int(row)] = value
+        return columns, rows
+
+    def angle_difference(self, columns, rows, crystals):
+        """|AT - AB| of two single-crystal clusters given as (col, row, energy)"""
+        angles = []
+        for col, row, energy in crystals:
+            angles.append(position.position(energy * columns[col], energy * rows[row], energy).angle)
+        return abs(angles[0] - angles[1])
+
+    def directed_unit(self, kind, item, frame):
+        """Directed items of the hodoscope, pair, trigger and histogram tests"""
+        b = self.build
+        if kind == "tiles":
+            for offset, half, layer, tile, energy in item["tiles"]:
+                index = (2 * half + layer) * b.tiles + tile
+                entry = b.num_xlinks * CH_PER_LINK + index
+                self.tiles.setdefault(frame + offset, {})[index] = self.raw_for(entry, energy, True)
+        elif kind == "aux":
+            link = b.num_xlinks + item.get("link", 0)
+            for offset, line, amplitude in item["aux"]:
+                self.aux.setdefault(frame + offset, {}).setdefault(link, {})[line] = amplitude
+        elif kind == "hodo_sweep":
+            self.directed_hodo_sweep(item, frame)
+        elif kind == "pair_showers":
+            self.directed_pair_showers(item, frame)
+        elif kind == "repeat_hits":
+            for f in range(frame, frame + item["frames"]):
+                self.deposit_exact(f, item["col"], item["row"], item["energy"])
+        elif kind == "hist_read":
+            # Read once the frames before this one have been evaluated
+            self.next_apb = max(self.next_apb, self.release_cycle(frame) + 8)
+            for crystal in range(b.num_xtals):
+                self.read(regs.HIST_RATE + 4 * crystal)
+            for bin_index in range(item.get("bins", 256)):
+                self.read(regs.HIST_ENERGY + 4 * bin_index)
+        else:
+            return False
+        return True
+
+    def directed_hodo_sweep(self, item, frame):
+        """Every layer-1 and layer-2 tile pair of each half, with one cluster of that half"""
+        b = self.build
+        spacing = item.get("spacing", 3)
+        energy = item.get("energy", 100)
+        f = frame
+        for half in (0, 1):
+            for a in range(b.tiles):
+                for t in range(b.tiles):
+                    for layer, tile in ((0, a), (1, t)):
+                        index = (2 * half + layer) * b.tiles + tile
+                        entry = b.num_xlinks * CH_PER_LINK + index
+                        self.tiles.setdefault(f, {})[index] = self.raw_for(entry, energy, True)
+                    col = (5 * a + 3 * t + half) % b.cols
+                    row = self.rng.randrange(b.half_rows) + (b.half_rows if half else 0)
+                    self.deposit_exact(f, col, row, item.get("cluster_energy", 500))
+                    self.quiet.append((f, col, row, 10))
+                    f += spacing
+        for accept in range(frame, f, item.get("accept_every", 5)):
+            self.directed_accepts.append(accept)
+
+    def directed_pair_showers(self, item, frame):
+        """Top and bottom showers 0 to 4 frames apart"""
+        b = self.build
+        lo, hi = item.get("energy", [150, 2500])
+        dt_lo, dt_hi = item.get("dt", [0, 4])
+        placed = 0
+        for f in range(frame, frame + item["frames"]):
+            if self.rng.random() >= item.get("rate", 0.5):
+                continue
+            dt = self.rng.randint(dt_lo, dt_hi)
+            first_top = self.rng.random() < 0.5
+            col = self.rng.randrange(b.cols)
+            top_row = self.rng.randrange(b.half_rows, b.rows)
+            bottom_row = self.rng.randrange(b.half_rows)
+            other_col = min(max(b.cols - 1 - col + self.rng.randint(-2, 2), 0), b.cols - 1)
+            showers = [(f, col, top_row if first_top else bottom_row),
+                       (f + dt, other_col, bottom_row if first_top else top_row)]
+            groups = []
+            for sf, sc, sr in showers:
+                energy = int(math.exp(self.rng.uniform(math.log(lo), math.log(hi))))
+                groups.append((sf, self.shower(sf, sc, sr, energy)))
+            if all(d and self.link_load(sf, d) and not self.in_quiet(sf, d) for sf, d in groups):
+                for sf, deposits in groups:
+                    for cc, rr, e in deposits:
+                        self.deposit(sf, cc, rr, e)
+                placed += 1
+        self.log(f"{placed} shower pairs placed")
 
     def deposit_exact(self, frame, col, row, energy):
         crystal = self.build.crystal(col, row)
@@ -729,6 +1074,8 @@ def main():
                 continue
             print(f"gen: the stimulus leaves an outcome open: {error}")
             return 1
+    if not generator.check_link_expectations(model):
+        return 1
     stim.apb = model.apb_results
     write_files(stim, args.out)
     generator.log(f"wrote {args.out}")

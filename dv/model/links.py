@@ -1,27 +1,36 @@
-"""Link lock, sequence, buffer and staging"""
+"""Link lock, checker and buffer"""
 
-from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from build import (
-    DUPLICATE, INCOMPLETE, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC, LATE, LINK_EARLY_LIMIT,
-    LINK_LOST_LIMIT, MISSING, PROTOCOL, UNLOCKED, AmbiguousStimulus,
-    split_link_record)
+    DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC, LATE,
+    LINK_EARLY_LIMIT, LINK_FAR_LIMIT, LINK_LOST_LIMIT, MISSING, OVERFLOW, PROTOCOL, UNLOCKED,
+    AmbiguousStimulus, split_link_record)
+from clusters import calibrate
 from regs import LINK_COUNT
 
-# Cycles from the link port to the staging slot with an empty buffer
-STORE_LIMIT = 12
+# Cycles from the port to the check and to the buffer write
+CHECK_DELAY = 2
+WRITE_DELAY = 10
+
+# Cycles after the check in which its counter event may land
+COUNT_SLACK = 4
 
 
 @dataclass
-class Entry:
-    frame: int
-    kind: int
-    last: int
-    channel: int
-    value: int
+class Stored:
     arrival: int
-    protocol: bool
+    frame: int
+    freed: int = None
+
+
+@dataclass
+class FrameState:
+    in_time: bool = False
+    closed: bool = False
+    marked: bool = False
+    hits: dict = field(default_factory=dict)
+    aux: dict = field(default_factory=dict)
 
 
 def signed_step(value, bits):
@@ -37,10 +46,13 @@ class Link:
         self.locked = False
         self.cur = 0
         self.closed = True
-        self.buffer = deque()
-        self.last_pop = -1
-        self.last_store = -1
-        self.staged = {}
+        self.frames = {}
+        self.stored = []
+        self.table = None
+        self.last_stored = None
+        self.channel_frame = None
+        self.channels = set()
+        self.lines = set()
         self.lock_changes = []
 
     def count(self, model, counter, first, last=None):
@@ -51,20 +63,43 @@ class Link:
             self.lock_changes.append(cycle)
         self.locked = locked
 
-    # Classify one record at the port
-    def arrive(self, model, cycle, word):
+    def state(self, frame):
+        return self.frames.setdefault(frame, FrameState())
+
+    def held(self, arrival):
+        """Entries held for a record arriving in the cycle"""
+        self.stored = [e for e in self.stored if e.freed is None or e.freed >= arrival - 64]
+        return sum(1 for e in self.stored
+                   if e.arrival < arrival and (e.freed is None or e.freed > arrival))
+
+    # Table in use at the check, switched at the first record of frame C in time or by the release of C
+    def settings_at(self, model, check, frame):
+        for commit in model.commits:
+            if commit.access >= check:
+                break
+            if self.table is not None and commit.frame <= self.table.frame:
+                continue
+            released = model.release_of_at_least(commit.frame)
+            if frame >= commit.frame or (released is not None and released <= check):
+                self.table = commit
+        return self.table.settings if self.table is not None else model.reset_settings
+
+    # Check one record, called once the release pointer at its write is known
+    def arrive(self, model, arrival, word):
         frame8, kind, last, channel, value = split_link_record(word)
-        window = (cycle, cycle + STORE_LIMIT)
-        if not model.synced or (not self.locked and kind != KIND_SYNC):
+        check = arrival + CHECK_DELAY
+        window = (check, check + COUNT_SLACK)
+        if not model.synced or arrival < model.sync_cycle or (not self.locked and kind != KIND_SYNC):
             self.count(model, UNLOCKED, *window)
             return
 
         # Lock or check the sequence on a sync record
         if kind == KIND_SYNC:
-            announced = model.counter + signed_step(value - model.counter, 16)
+            counter = model.counter_at(arrival)
+            announced = counter + signed_step(value - counter, 16)
             if self.locked and announced != self.cur + 1:
                 self.count(model, PROTOCOL, *window)
-            self.set_locked(cycle, True)
+            self.set_locked(check, True)
             self.cur = announced - 1
             self.closed = True
             return
@@ -75,89 +110,101 @@ class Link:
             self.count(model, DUPLICATE, *window)
             return
         frame = self.cur + step
-        if frame < model.released_up_to - LINK_LOST_LIMIT:
-            self.set_locked(cycle, False)
-            self.count(model, LATE, *window)
-            return
-        if frame >= model.released_up_to + LINK_EARLY_LIMIT:
+        pointer = model.released_up_to
+        if frame >= pointer + LINK_FAR_LIMIT:
             self.count(model, PROTOCOL, *window)
             return
         self.cur = frame
         self.closed = bool(last)
-        if frame < model.released_up_to:
+        if frame < pointer - LINK_LOST_LIMIT:
+            self.set_locked(check, False)
             self.count(model, LATE, *window)
             return
-
-        # Keep records that only close their frame
-        protocol = (kind > KIND_SYNC or (kind == KIND_AUX and (self.crystal or channel > 2))
-                    or (kind == KIND_EMPTY and not last))
-        if protocol:
+        if frame < pointer:
+            self.count(model, LATE, *window)
+            return
+        if frame > pointer + LINK_EARLY_LIMIT:
+            self.state(frame).marked = True
             self.count(model, PROTOCOL, *window)
-        if len(self.buffer) >= self.depth:
-            raise AmbiguousStimulus(f"link {self.index} buffer may be full in cycle {cycle}")
-        self.buffer.append(Entry(frame, kind, last, channel, value, cycle, protocol))
+            return
 
-    # Read one record from the buffer, as late as the reader may
-    def read(self, model, cycle):
-        if not self.buffer:
+        # Arrived in time
+        settings = self.settings_at(model, check, frame)
+        if frame != self.channel_frame:
+            self.channel_frame = frame
+            self.channels = set()
+            self.lines = set()
+        state = self.state(frame)
+        state.in_time = True
+        if last:
+            state.closed = True
+        enabled = kind == KIND_HIT and settings.channel(self.index, channel)[0]
+        if (kind > KIND_SYNC or (kind == KIND_AUX and (self.crystal or channel > 2))
+                or (kind == KIND_EMPTY and not last) or (kind == KIND_HIT and not enabled)):
+            self.count(model, PROTOCOL, *window)
             return
-        head = self.buffer[0]
-        entry_cycle = model.window_entry(head.frame)
-        if entry_cycle is None or cycle < max(head.arrival, entry_cycle, self.last_pop) + 1:
+        if kind == KIND_EMPTY:
             return
-        self.buffer.popleft()
-        self.last_pop = cycle
-        earliest = max(head.arrival, entry_cycle, self.last_store + 1)
-        self.last_store = earliest
-        latest = cycle + STORE_LIMIT - 1
-        if head.frame < model.released_up_to:
-            released = model.passed_cycle[head.frame]
-            if earliest < released:
+        seen = self.channels if kind == KIND_HIT else self.lines
+        if channel in seen:
+            self.count(model, DUPLICATE, *window)
+            return
+        seen.add(channel)
+        if self.last_stored is not None and frame < self.last_stored:
+            state.marked = True
+            self.count(model, DUPLICATE, *window)
+            return
+        if self.held(arrival) >= self.depth:
+            state.marked = True
+            self.count(model, OVERFLOW, *window)
+            return
+
+        # Store the calibrated entry
+        self.stored.append(Stored(arrival, frame))
+        self.last_stored = frame
+        if kind == KIND_HIT:
+            _, gain, pedestal = settings.channel(self.index, channel)
+            state.hits[channel] = calibrate(value, pedestal, gain, settings.nsamples)
+        else:
+            state.aux[channel] = value
+
+    # Read the frame at its release and judge it
+    def release(self, model, cycle, frame):
+        state = self.frames.pop(frame, FrameState())
+        for entry in self.stored:
+            if entry.frame == frame and entry.freed is None:
+                entry.freed = cycle
+            elif entry.freed is None and entry.frame < frame:
+                raise AssertionError(f"link {self.index} holds frame {entry.frame} at the release of {frame}")
+        mark = True
+        if state.marked:
+            self.count(model, INCOMPLETE, cycle, cycle + COUNT_SLACK)
+        elif not state.in_time:
+            self.count(model, MISSING, cycle, cycle + COUNT_SLACK)
+        elif not state.closed:
+            self.count(model, INCOMPLETE, cycle, cycle + COUNT_SLACK)
+        else:
+            mark = False
+        return mark, state.hits, state.aux
+
+    # Forget a frame that a lowered ALIGN_DELAY passes over
+    def skip(self, frame):
+        self.frames.pop(frame, None)
+
+    # Drop the entries of frames after C and mark those frames
+    def flush(self, model, cycle, commit_frame, release_cycle):
+        for entry in self.stored:
+            if entry.freed is None and entry.frame > commit_frame:
+                entry.freed = release_cycle
+                self.count(model, FLUSHED, cycle, cycle + COUNT_SLACK)
+        for frame, state in self.frames.items():
+            if frame > commit_frame and state.in_time:
+                state.marked = True
+                state.hits.clear()
+                state.aux.clear()
+
+    def check_buffer(self, pointer):
+        for entry in self.stored:
+            if entry.freed is None and entry.frame < pointer:
                 raise AmbiguousStimulus(
-                    f"link {self.index} frame {head.frame} record arriving in cycle {head.arrival} "
-                    f"may or may not meet its release in cycle {released}")
-            self.count(model, LATE, earliest, latest)
-            return
-        self.staged.setdefault(head.frame, []).append((head, earliest, latest))
-
-    # Take the frame at its release
-    def release(self, model, cycle, frame, settings):
-        records = self.staged.pop(frame, [])
-        present = False
-        closed = False
-        hits = {}
-        aux = {}
-        for entry, earliest, latest in records:
-            if latest >= cycle:
-                raise AmbiguousStimulus(
-                    f"link {self.index} frame {frame} record arriving in cycle {entry.arrival} "
-                    f"may or may not meet its release in cycle {cycle}")
-            present = True
-            closed = closed or bool(entry.last)
-            if entry.protocol:
-                continue
-            if entry.kind == KIND_HIT:
-                enabled = settings.channel(self.index, entry.channel)[0]
-                if not enabled:
-                    self.count(model, PROTOCOL, earliest, latest)
-                elif entry.channel in hits:
-                    self.count(model, DUPLICATE, earliest, latest)
-                else:
-                    hits[entry.channel] = entry.value
-            elif entry.kind == KIND_AUX:
-                if entry.channel in aux:
-                    self.count(model, DUPLICATE, earliest, latest)
-                else:
-                    aux[entry.channel] = entry.value
-        mark = False
-        if not present:
-            self.count(model, MISSING, cycle, cycle + 4)
-            mark = True
-        elif not closed:
-            self.count(model, INCOMPLETE, cycle, cycle + 4)
-            mark = True
-        return mark, hits, aux
-
-    def drop_staged_before(self, frame):
-        for old in [f for f in self.staged if f < frame]:
-            del self.staged[old]
+                    f"link {self.index} entry of frame {entry.frame} is left behind the release pointer")

@@ -30,6 +30,7 @@ TRIG_MAP = 0x1400
 PRESCALE = 0x1480
 CAL_TABLE = 0x4000
 LINK_COUNT = 0x8000
+NUM_LINK_COUNTERS = 8
 TRIG_RAW_COUNT = 0x9000
 TRIG_OUT_COUNT = 0x9080
 TRIG_LATE_COUNT = 0x9100
@@ -43,6 +44,46 @@ TRUNC_COUNT = 0x9308
 SYNC_MISMATCH = 0x9400
 RELEASED_COUNT = 0x9404
 ALIGN_ERROR_COUNT = 0x9408
+
+# Position, hodoscope, pair, multiplicity, calibration and histogram registers
+HODO_HIT_THRESHOLD = 0x1030
+HODO_TILE_THRESHOLD = 0x1034
+HODO_PERSIST = 0x1038
+MULT_CTRL = 0x1040
+MULT_EMIN = 0x1044
+MULT_EMAX = 0x1048
+MULT_NMIN = 0x104C
+MULT_WINDOW = 0x1050
+MULT_MIN = 0x1054
+CALIB_CTRL = 0x1060
+LED_THRESHOLD = 0x1064
+COSMIC_THRESHOLD = 0x1068
+COSMIC_WINDOW = 0x106C
+PULSER_STEP = 0x1070
+HIST_CTRL = 0x1080
+PAIR_BASE = 0x1200
+PAIR_STRIDE = 0x40
+GEO_COL = 0x6000
+GEO_ROW = 0x6200
+HODO_MATCH = 0x6400
+HODO_RANGE = 0x6600
+SOURCE_COUNT = 0x9500
+HIST_RATE = 0xA000
+HIST_ENERGY = 0xB000
+NUM_SOURCES = 17
+
+# Pair register offsets
+PAIR_CTRL = 0x00
+PAIR_EMIN = 0x04
+PAIR_EMAX = 0x08
+PAIR_NMIN = 0x0C
+PAIR_SUM_MIN = 0x10
+PAIR_SUM_MAX = 0x14
+PAIR_DIFF_MAX = 0x18
+PAIR_EDIST_F = 0x1C
+PAIR_EDIST_THRESHOLD = 0x20
+PAIR_COPLANAR_MAX = 0x24
+PAIR_WINDOW = 0x28
 
 # Singles register offsets
 SINGLE_CTRL = 0x00
@@ -72,6 +113,34 @@ PLAIN_SHADOW = {
     RO_BEFORE: (0x1F, 2),
     RO_AFTER: (0x1F, 2),
     RO_WORD_LIMIT: (0xFFF, 4095),
+    HODO_HIT_THRESHOLD: (0x1FFF, 0),
+    HODO_TILE_THRESHOLD: (0x3FFF, 0),
+    HODO_PERSIST: (0x7, 0),
+    MULT_CTRL: (0x1, 0),
+    MULT_EMIN: (0x1FFFF, 0),
+    MULT_EMAX: (0x1FFFF, 0x1FFFF),
+    MULT_NMIN: (0xF, 0),
+    MULT_WINDOW: (0x1F, 1),
+    MULT_MIN: (0xFF7F7F, 0),
+    CALIB_CTRL: (0x7F, 0),
+    LED_THRESHOLD: (0xFFFF, 0),
+    COSMIC_THRESHOLD: (0xFFFF, 0),
+    COSMIC_WINDOW: (0x1FF, 0),
+    PULSER_STEP: (0xFFFFFFFF, 0),
+}
+
+PAIR_FIELDS = {
+    PAIR_CTRL: (0x1F, 0),
+    PAIR_EMIN: (0x1FFFF, 0),
+    PAIR_EMAX: (0x1FFFF, 0x1FFFF),
+    PAIR_NMIN: (0xF, 0),
+    PAIR_SUM_MIN: (0x3FFFF, 0),
+    PAIR_SUM_MAX: (0x3FFFF, 0x3FFFF),
+    PAIR_DIFF_MAX: (0x1FFFF, 0x1FFFF),
+    PAIR_EDIST_F: (0xFFFF, 0),
+    PAIR_EDIST_THRESHOLD: (0x1FFFF, 0),
+    PAIR_COPLANAR_MAX: (0xFFFF, 0xFFFF),
+    PAIR_WINDOW: (0x7, 4),
 }
 
 SINGLE_FIELDS = {
@@ -101,9 +170,10 @@ class RegisterMap:
         for b in range(TRIG_BITS):
             self.shadow_reset[TRIG_MAP + 4 * b] = 31
             self.shadow_reset[PRESCALE + 4 * b] = 0
+        self.add_unit_registers(build)
         self.counters = []
         for link in range(build.num_links):
-            for k in range(7):
+            for k in range(NUM_LINK_COUNTERS):
                 self.counters.append(LINK_COUNT + 0x20 * link + 4 * k)
         for b in range(TRIG_BITS):
             self.counters.append(TRIG_RAW_COUNT + 4 * b)
@@ -112,12 +182,38 @@ class RegisterMap:
         self.counters += [TRIG_LATE_COUNT, TRIG_SENT_COUNT, OVERFLOW_BOTTOM, OVERFLOW_TOP,
                           OVERFLOW_FRAMES, EVENT_COUNT, L1A_DROP_COUNT, TRUNC_COUNT,
                           SYNC_MISMATCH, RELEASED_COUNT, ALIGN_ERROR_COUNT]
+        self.counters += [SOURCE_COUNT + 4 * s for s in range(NUM_SOURCES)]
         self.counter_set = set(self.counters)
         self.locked_words = (build.num_links + 31) // 32
+
+    def add_unit_registers(self, build):
+        """Shadow registers and tables of the position, hodoscope, pair and trigger units"""
+        from position import default_columns, default_rows
+        self.unit_masks = {}
+        for i in range(build.num_pairs):
+            for offset, (mask, reset) in PAIR_FIELDS.items():
+                self.shadow_reset[PAIR_BASE + PAIR_STRIDE * i + offset] = reset
+                self.unit_masks[PAIR_BASE + PAIR_STRIDE * i + offset] = mask
+        self.shadow_reset[HIST_CTRL] = 0x5
+        self.unit_masks[HIST_CTRL] = 0x1F | ((1 << (build.num_xtals - 1).bit_length()) - 1) << 16
+        for c, value in enumerate(default_columns(build)):
+            self.shadow_reset[GEO_COL + 4 * c] = value & 0xFFFF
+            self.unit_masks[GEO_COL + 4 * c] = 0xFFFF
+        for r, value in enumerate(default_rows(build)):
+            self.shadow_reset[GEO_ROW + 4 * r] = value & 0xFFFF
+            self.unit_masks[GEO_ROW + 4 * r] = 0xFFFF
+        for e in range(2 * build.tiles):
+            self.shadow_reset[HODO_MATCH + 4 * e] = 0
+            self.unit_masks[HODO_MATCH + 4 * e] = (1 << build.tiles) - 1
+        for e in range(4 * build.tiles):
+            self.shadow_reset[HODO_RANGE + 4 * e] = 0
+            self.unit_masks[HODO_RANGE + 4 * e] = 0x3F3F
 
     def mask(self, address):
         if address in PLAIN_SHADOW:
             return PLAIN_SHADOW[address][0]
+        if address in self.unit_masks:
+            return self.unit_masks[address]
         if SINGLE_BASE <= address < TRIG_MAP:
             return SINGLE_FIELDS[(address - SINGLE_BASE) % SINGLE_STRIDE][0]
         if TRIG_MAP <= address < PRESCALE:
@@ -146,6 +242,9 @@ class RegisterMap:
             return "table"
         if address in self.counter_set:
             return "counter"
+        from hist import is_histogram
+        if is_histogram(self.build, address):
+            return "hist"
         return None
 
 
@@ -185,6 +284,49 @@ class Settings:
         self.trig_map = [regs[TRIG_MAP + 4 * b] for b in range(TRIG_BITS)]
         self.prescale = [regs[PRESCALE + 4 * b] for b in range(TRIG_BITS)]
         self.cal = config["cal"]
+        self.unit_fields(build, regs)
+
+    def unit_fields(self, build, regs):
+        from position import to_signed16
+        self.geo_cols = [to_signed16(regs[GEO_COL + 4 * c]) for c in range(build.cols)]
+        self.geo_rows = [to_signed16(regs[GEO_ROW + 4 * r]) for r in range(build.rows)]
+        self.hodo = {
+            "hit_threshold": regs[HODO_HIT_THRESHOLD],
+            "tile_threshold": regs[HODO_TILE_THRESHOLD],
+            "persist": regs[HODO_PERSIST],
+        }
+        self.hodo_match = [regs[HODO_MATCH + 4 * e] for e in range(2 * build.tiles)]
+        self.hodo_range = [regs[HODO_RANGE + 4 * e] for e in range(4 * build.tiles)]
+        self.pairs = []
+        for i in range(build.num_pairs):
+            base = PAIR_BASE + PAIR_STRIDE * i
+            ctrl = regs[base + PAIR_CTRL]
+            self.pairs.append({
+                "enable": ctrl & 1, "sum_en": ctrl >> 1 & 1, "diff_en": ctrl >> 2 & 1,
+                "edist_en": ctrl >> 3 & 1, "coplanar_en": ctrl >> 4 & 1,
+                "emin": regs[base + PAIR_EMIN], "emax": regs[base + PAIR_EMAX],
+                "nmin": regs[base + PAIR_NMIN], "sum_min": regs[base + PAIR_SUM_MIN],
+                "sum_max": regs[base + PAIR_SUM_MAX], "diff_max": regs[base + PAIR_DIFF_MAX],
+                "edist_f": regs[base + PAIR_EDIST_F],
+                "edist_threshold": regs[base + PAIR_EDIST_THRESHOLD],
+                "coplanar_max": regs[base + PAIR_COPLANAR_MAX], "window": regs[base + PAIR_WINDOW],
+            })
+        ctrl = regs[CALIB_CTRL]
+        minima = regs[MULT_MIN]
+        self.calib = {
+            "led_en": ctrl & 1, "cosmic_top_en": ctrl >> 1 & 1, "cosmic_bottom_en": ctrl >> 2 & 1,
+            "hodo_top_en": ctrl >> 3 & 1, "hodo_bottom_en": ctrl >> 4 & 1, "pulser_en": ctrl >> 5 & 1,
+            "led_threshold": regs[LED_THRESHOLD], "cosmic_threshold": regs[COSMIC_THRESHOLD],
+            "cosmic_window": regs[COSMIC_WINDOW],
+            "pulser": {"step": regs[PULSER_STEP], "random": ctrl >> 6 & 1},
+            "mult": {
+                "enable": regs[MULT_CTRL] & 1, "emin": regs[MULT_EMIN], "emax": regs[MULT_EMAX],
+                "nmin": regs[MULT_NMIN], "window": regs[MULT_WINDOW], "top_min": minima & 0x7F,
+                "bottom_min": minima >> 8 & 0x7F, "total_min": minima >> 16 & 0xFF,
+            },
+        }
+        hist = regs[HIST_CTRL]
+        self.hist = {"shift": hist & 0xF, "filter_en": hist >> 4 & 1, "filter_crystal": hist >> 16 & 0x3FF}
 
     def channel(self, link, channel):
         """(enable, gain, pedestal) of one calibration entry"""

@@ -11,16 +11,24 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import (  # noqa: E402
-    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, EVAL_OFFSET, ID_VALUE, STAGE_FRAMES, TRIG_BITS,
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, TRIG_BITS,
     WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
     mask_words, single_record, trailer_word, TYPE_CLUSTER)
 from clusters import calibrate, compact, find_seeds, single_decisions  # noqa: E402
-from links import Link  # noqa: E402
+from links import WRITE_DELAY, Link  # noqa: E402
+import hodo  # noqa: E402
+from hist import Histograms  # noqa: E402
+from multcalib import MultCalib  # noqa: E402
+from pair import PairCluster, evaluate_pairs  # noqa: E402
+from position import cluster_position, position_record  # noqa: E402
 import regs  # noqa: E402
 from regs import Counters, RegisterMap, Settings  # noqa: E402
 
 # Cycles a counter event may trail its cause inside the pipeline
 PIPELINE_SLACK = 64
+
+# Cycles from the release of frame F+4 until the clusters of F are in every histogram read
+HIST_SETTLE = 23
 
 # Slowest service assumed for one event word under backpressure, in percent of a cycle
 SLOW_WORD_PERCENT = 150
@@ -100,7 +108,8 @@ class Model:
         self.mismatch = False
         self.counter = 0
         self.released_up_to = 0
-        self.passed_cycle = {}
+        self.release_cycles = []
+        self.flush_at = None
         self.released = {}
         self.energies = {}
         self.pending_records = {}
@@ -133,6 +142,7 @@ class Model:
         self.slow_free = -1
         self.last_fast_start = -1
         self.last_slow_start = -1
+        self.reset_units()
 
     # Configuration in force for one frame
     def settings_for(self, frame, strict=False):
@@ -148,13 +158,15 @@ class Model:
     def frame_cycle(self, frame, phase=0):
         return self.sync_cycle + 2 * (frame - self.sync_frame) + phase
 
-    def window_entry(self, frame):
-        """Cycle from which records of the frame may be read, or None"""
-        if not self.synced:
-            return None
-        if frame - STAGE_FRAMES + 1 <= self.sync_frame:
-            return self.sync_cycle
-        return self.passed_cycle.get(frame - STAGE_FRAMES)
+    def counter_at(self, cycle):
+        return self.sync_frame + (cycle - self.sync_cycle) // 2
+
+    def release_of_at_least(self, frame):
+        """Cycle of the first release of the frame or a later one, or None"""
+        for released, cycle in self.release_cycles:
+            if released >= frame:
+                return cycle
+        return None
 
     def irq(self, bit, first, last=None):
         self.irq_events.append((bit, first, first if last is None else last))
@@ -165,6 +177,8 @@ class Model:
         links_by_cycle = {}
         for cycle, link, word in stim.links:
             links_by_cycle.setdefault(cycle, []).append((link, word))
+        self.links_by_cycle = links_by_cycle
+        reset_end = 0
         sync_by_cycle = {cycle: frame for cycle, frame in stim.sync}
         l1a_by_cycle = {}
         for cycle, frame in stim.l1a:
@@ -189,6 +203,7 @@ class Model:
             if cycle in reset_starts:
                 self.check_reset(cycle)
                 self.reset_state(cycle)
+                reset_end = cycle + reset_starts[cycle]
             if cycle in reset_cycles:
                 continue
             if cycle % 500 == 0:
@@ -221,6 +236,7 @@ class Model:
                         self.final_snapshot = cycle
                 if clear:
                     self.counters.clear(cycle)
+                    self.histograms.clear(cycle)
                 self.snapshot_request = None
 
             # Sync pulse
@@ -235,11 +251,16 @@ class Model:
             if phase == 0:
                 self.release(cycle)
 
-            # Link ports and readers
-            for link, word in links_by_cycle.get(cycle, ()):
-                self.links[link].arrive(self, cycle, word)
-            for link in self.links:
-                link.read(self, cycle)
+            # Check the records whose buffer write falls in this cycle, so the release pointer is known
+            arrival = cycle - WRITE_DELAY
+            if arrival >= reset_end:
+                for link, word in links_by_cycle.get(arrival, ()):
+                    self.links[link].arrive(self, arrival, word)
+            if self.flush_at is not None and self.flush_at[0] == cycle:
+                _, commit_frame, release_cycle = self.flush_at
+                for link in self.links:
+                    link.flush(self, cycle, commit_frame, release_cycle)
+                self.flush_at = None
 
             # Trigger word port
             self.send_words(cycle)
@@ -290,30 +311,47 @@ class Model:
         if target < frame:
             return
         for skipped in range(frame, target):
-            self.passed_cycle[skipped] = cycle
             for link in self.links:
-                link.staged.pop(skipped, None)
+                link.skip(skipped)
+            for commit in self.commits:
+                if commit.frame == skipped and self.realigns(commit):
+                    raise AmbiguousStimulus(f"the realignment frame {skipped} is never released")
         self.release_cycle = True
         self.released_up_to = target + 1
-        self.passed_cycle[target] = cycle
+        self.release_cycles.append((target, cycle))
+
+        # A frame whose F + 4 is passed over still has a word, without clusters
+        for candidate in range(frame - EVAL_OFFSET, target - EVAL_OFFSET):
+            if candidate in self.released:
+                self.evaluate(cycle, candidate, passed_over=True)
         self.release_frame(cycle, target)
+
+        # Realign the links around the release of C when ALIGN_DELAY changes
+        for commit in self.commits:
+            if commit.frame == target and self.realigns(commit):
+                self.flush_at = (cycle + 1, target, cycle)
+
+    def realigns(self, commit):
+        return commit.settings.align_delay != self.settings_for(commit.frame, strict=True).align_delay
 
     def release_frame(self, cycle, frame):
         b = self.build
         settings = self.settings_for(frame)
         energy = np.zeros(b.num_xtals, dtype=np.int64)
         flag = 0
+        tiles = {}
+        lines = {}
         for link in self.links:
-            mark, hits, _ = link.release(self, cycle, frame, settings)
+            mark, hits, aux = link.release(self, cycle, frame)
             flag |= mark
             if not link.crystal:
+                self.take_hodoscope(link, hits, aux, settings, tiles, lines)
                 continue
-            for channel, raw in hits.items():
-                _, gain, pedestal = settings.channel(link.index, channel)
-                energy[CH_PER_LINK * link.index + channel] = calibrate(
-                    raw, pedestal, gain, settings.nsamples)
+            for channel, value in hits.items():
+                energy[CH_PER_LINK * link.index + channel] = value
         self.energies[frame] = energy
         self.released[frame] = (cycle, flag)
+        self.release_units(frame, settings, tiles, lines)
         self.counters.add(regs.RELEASED_COUNT, cycle)
         if flag:
             self.counters.add(regs.ALIGN_ERROR_COUNT, cycle, cycle + 4)
@@ -334,7 +372,7 @@ class Model:
         self.write_ring(cycle, frame - WORD_READY_FRAMES)
 
     # Clusters, singles and the trigger word of one frame
-    def evaluate(self, cycle, frame):
+    def evaluate(self, cycle, frame, passed_over=False):
         b = self.build
         settings = self.settings_for(frame)
         window = min(settings.hit_window, 4)
@@ -343,6 +381,8 @@ class Model:
             if f in self.released and self.released[f][1]:
                 align_error = 1
         seeds = find_seeds(b, self.energies, frame, window, settings.seed_threshold)
+        if passed_over:
+            seeds = []
         halves, excess = compact(b, seeds, frame, align_error)
         slack = (cycle, cycle + PIPELINE_SLACK)
         for top, address in ((0, regs.OVERFLOW_BOTTOM), (1, regs.OVERFLOW_TOP)):
@@ -351,20 +391,27 @@ class Model:
                 self.counters.add(regs.OVERFLOW_FRAMES, *slack)
                 self.irq(regs.IRQ_OVERFLOW, *slack)
 
+        # Positions, hodoscope flags and cluster records
+        flags = self.cluster_units(frame, settings, window, halves)
+        self.histograms.add(settings.hist, halves[1] + halves[0], cycle, cycle + HIST_SETTLE)
+        records = self.cluster_records(halves)
+
         # Singles
-        records = [cluster_record(b, c) for c in halves[1]] + [cluster_record(b, c) for c in halves[0]]
         sources = [0] * 17
         for i, config in enumerate(settings.singles):
             for top in (1, 0):
                 if not config["ctrl"] & 1:
                     continue
                 for slot, cluster in enumerate(halves[top]):
-                    bits, passed = single_decisions(b, config, cluster)
+                    bits, passed = self.single_with_hodo(config, cluster, flags[top][slot])
                     if passed:
                         sources[i if top else 4 + i] = 1
                         records.append(single_record(i, top, bits, slot, frame, cluster.align_error))
                         break
-        self.pending_records[frame] = records
+
+        # Pairs, multiplicity and calibration
+        records += self.evaluate_units(frame, settings, halves, sources)
+        self.pending_records[frame] = [] if passed_over else records
 
         # Clear prescalers at every commit frame
         for commit in self.commits:
@@ -376,6 +423,9 @@ class Model:
         word = 0
         delay = self.settings_for(frame, strict=True).align_delay
         ready = self.frame_cycle(frame + delay + WORD_READY_FRAMES, 1)
+        for source, value in enumerate(sources):
+            if value:
+                self.counters.add(regs.SOURCE_COUNT + 4 * source, cycle, ready)
         for bit in range(TRIG_BITS):
             source = settings.trig_map[bit]
             if source > 16 or not sources[source]:
@@ -395,6 +445,90 @@ class Model:
         else:
             leave, late = self.frame_cycle(frame + delay + WORD_READY_FRAMES + 1, 1), 1
         self.trig_schedule.setdefault(leave, []).append((frame, word, late))
+
+    # Position, hodoscope, pair, multiplicity and calibration units
+    def reset_units(self):
+        self.tile_hits = {}
+        self.aux_lines = {}
+        self.layers = {}
+        self.pair_clusters = {}
+        self.positions = {}
+        self.multcalib = MultCalib()
+        self.histograms = Histograms(self.build)
+
+    def take_hodoscope(self, link, hits, aux, settings, tiles, lines):
+        b = self.build
+        first = (link.index - b.num_xlinks) * CH_PER_LINK
+        for channel, value in hits.items():
+            if first + channel < b.num_tiles:
+                tiles[first + channel] = value
+        for line, value in aux.items():
+            lines[line] = max(lines.get(line, 0), value)
+
+    def release_units(self, frame, settings, tiles, lines):
+        self.tile_hits[frame] = hodo.frame_hits(self.build, tiles, settings.hodo)
+        self.aux_lines[frame] = lines
+        commit_frames = [c.frame for c in self.commits]
+        self.multcalib.release(frame, lines, settings.calib, commit_frames)
+        for table in (self.tile_hits, self.aux_lines, self.layers, self.pair_clusters, self.positions):
+            for old in [k for k in table if (k[0] if isinstance(k, tuple) else k) < frame - 2 * EVAL_OFFSET - 16]:
+                del table[old]
+        self.multcalib.forget_before(frame - 300)
+
+    def cluster_units(self, frame, settings, window, halves):
+        """Positions and hodoscope flags of every cluster, by half and slot"""
+        b = self.build
+        tiles = hodo.persistent(self.tile_hits, frame, settings.hodo["persist"])
+        flags = {}
+        positions = {}
+        for top in (1, 0):
+            flags[top] = []
+            positions[top] = []
+            pair_side = []
+            for slot, cluster in enumerate(halves[top]):
+                pos = cluster_position(b, settings, self.energies, frame, window, cluster)
+                positions[top].append(pos)
+                x = b.x_of(b.position(cluster.crystal)[0])
+                flags[top].append(hodo.cluster_flags(b, tiles, top, x, settings.hodo_match,
+                                                     settings.hodo_range))
+                pair_side.append(PairCluster(frame, slot, cluster.energy, cluster.hits, pos.sx, pos.sy,
+                                             pos.angle, cluster.align_error))
+            self.pair_clusters[(frame, top)] = pair_side
+        self.positions[frame] = positions
+        self.layers[frame] = {h: hodo.layers_both_hit(b, tiles, h) for h in (0, 1)}
+        return flags
+
+    def cluster_records(self, halves):
+        """Cluster records in compact order, each followed by its position record"""
+        words = []
+        for top in (1, 0):
+            for cluster, pos in zip(halves[top], self.positions[halves[top][0].frame][top] if halves[top] else []):
+                words.append(cluster_record(self.build, cluster))
+                words.append(position_record(pos))
+        return words
+
+    def single_with_hodo(self, config, cluster, flags):
+        plain = dict(config)
+        plain["ctrl"] = config["ctrl"] & 0x07
+        bits, passed = single_decisions(self.build, plain, cluster)
+        return hodo.single_with_hodo(bits, passed, config["ctrl"], flags)
+
+    def evaluate_units(self, frame, settings, halves, sources):
+        words = []
+        for i, config in enumerate(settings.pairs):
+            fired, word = evaluate_pairs(config, i, self.pair_clusters, frame)
+            if fired:
+                sources[8 + i] = 1
+                words.append(word)
+        error = self.released[frame][1]
+        lines = self.aux_lines.get(frame, {})
+        layers = self.layers[frame]
+        unit_sources, mult_word, calib_word = self.multcalib.evaluate(
+            frame, halves, lines, layers, settings.calib, error)
+        for k, value in enumerate(unit_sources):
+            sources[12 + k] = int(value)
+        words += [w for w in (mult_word, calib_word) if w is not None]
+        return words
 
     # Trigger word port
     def send_words(self, cycle):
@@ -584,6 +718,8 @@ class Model:
             for link in self.links[32 * word:32 * word + 32]:
                 if any(cycle - 12 <= c <= cycle + 2 for c in link.lock_changes):
                     return None
+                if self.lock_may_change(link.index, cycle):
+                    return None
                 value |= int(link.locked) << (link.index - 32 * word)
             return value
         if kind == "shadow":
@@ -591,12 +727,22 @@ class Model:
         if kind == "table":
             entry = (address - regs.CAL_TABLE) // 4
             return self.shadow["cal"].get(entry)
+        if kind == "hist":
+            return self.histograms.value(address, cycle)
         if kind == "counter":
             if self.snapshot_cycle is None:
                 return 0
             value, certain = self.counters.value(address, self.snapshot_cycle)
             return value if certain else None
         return None
+
+    def lock_may_change(self, link, cycle):
+        """True when a sync record not yet checked may lock the link around the cycle"""
+        for arrival in range(cycle - 12, cycle + 1):
+            for index, word in self.links_by_cycle.get(arrival, ()):
+                if index == link and word >> 21 & 7 == KIND_SYNC and not self.links[link].locked:
+                    return True
+        return False
 
     def irq_status(self, cycle):
         value = 0
@@ -638,7 +784,7 @@ class Model:
         data = transfer.data
         pending = self.is_pending(cycle)
         transfer.expect = "-"
-        error = (kind in (None, "ro", "counter") or transfer.strobe != 0xF
+        error = (kind in (None, "ro", "counter", "hist") or transfer.strobe != 0xF
                  or (kind in ("shadow", "table") and pending)
                  or (address == regs.COMMIT and data & 1 and pending))
         transfer.error = int(error)

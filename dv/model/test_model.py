@@ -199,3 +199,374 @@ def test_record_fields():
         assert word & 0x3FF == 0x234 and word >> 14 & 0xFFFF == 0x1234
     assert build.x_of(30) == -1 and build.x_of(31) == 1
     assert split_link_record(link_record(0x1FF, 2, 1, 3, 0xBEEF)) == (0xFF, 2, 1, 3, 0xBEEF)
+
+
+# Position
+from position import (  # noqa: E402
+    default_columns, default_rows, float_position, line_sums, position, reciprocal, weighted_sums)
+
+POSITION_MM = 0.05
+ANGLE_DEGREES = 0.005
+
+
+def check_position(sx, sy, energy, worst):
+    pos = position(sx, sy, energy)
+    x, y, radius, angle = float_position(sx, sy, energy)
+    errors = (abs(pos.x / 64 - x), abs(pos.y / 64 - y), abs(pos.radius / 64 - radius),
+              abs(pos.angle / 256 - angle))
+    for k, error in enumerate(errors):
+        worst[k] = max(worst[k], error)
+    return errors
+
+
+def test_reciprocal_every_energy():
+    worst = 0.0
+    for energy in range(1, 1 << 17):
+        r, p = reciprocal(energy)
+        worst = max(worst, abs(r * energy / 2.0 ** (22 + p) - 1.0))
+    assert worst < 2e-6
+
+
+@pytest.mark.parametrize("name", ["small", "large"])
+def test_position_every_seed_against_float64(name):
+    build = BUILDS[name]
+    rng = random.Random(30)
+    worst = [0.0] * 4
+    geometries = [(default_columns(build), default_rows(build))]
+    for _ in range(3):
+        columns = sorted(rng.randrange(-32768, 32768) for _ in range(build.cols))
+        rows = (sorted(rng.randrange(-32768, 0) for _ in range(build.half_rows))
+                + sorted(rng.randrange(1, 32768) for _ in range(build.half_rows)))
+        geometries.append((columns, rows))
+    for columns, rows in geometries:
+        for crystal in range(build.num_xtals):
+            col, row = build.position(crystal)
+            top = build.is_top(row)
+            for spread in range(4):
+                grid = np.zeros(build.num_xtals, dtype=np.int64)
+                for dc in (-1, 0, 1):
+                    for dr in (-1, 0, 1):
+                        c, r = col + dc, row + dr
+                        if 0 <= c < build.cols and 0 <= r < build.rows and build.is_top(r) == top:
+                            grid[build.crystal(c, r)] = rng.randrange(1, 8192) if spread else 0
+                grid[crystal] = rng.randrange(1, 8192)
+                colsum, rowsum = line_sums(build, {0: grid}, 0, 0, crystal)
+                energy = sum(colsum)
+                assert energy == sum(rowsum)
+                sx, sy = weighted_sums(build, columns, rows, col, row, colsum, rowsum)
+                check_position(sx, sy, energy, worst)
+    print(f"worst errors, {name}: x {worst[0]:.4f} mm, y {worst[1]:.4f} mm, radius {worst[2]:.4f} mm, "
+          f"angle {worst[3]:.5f} degrees")
+    assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES
+
+
+def test_position_extremes():
+    worst = [0.0] * 4
+    for energy in (1, 2, 3, 255, 256, 8191, 65535, 65536, (1 << 17) - 1):
+        for x_mm, y_mm in ((2047, 2047), (-2048, 2047), (0.0625, 2047), (2047, -0.0625), (0.0625, -0.0625),
+                           (0, 17.5), (-457.5, -17.5), (1, 0.0625)):
+            sx = int(x_mm * 16) * energy
+            sy = int(y_mm * 16) * energy
+            check_position(sx, sy, energy, worst)
+    assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES
+    pos = position(0, 0, 100)
+    assert (pos.x, pos.y, pos.radius, pos.angle) == (0, 0, 0, 0)
+
+
+# Energy-distance against rational and decimal arithmetic
+from decimal import Decimal, getcontext  # noqa: E402
+
+from pair import candidate_pairs, decisions, edist_pass, PairCluster  # noqa: E402
+
+
+def edist_rational(factor, threshold, energy, sx, sy):
+    distance = threshold - energy
+    if distance <= 0:
+        return True
+    radius_squared = Fraction(sx * sx + sy * sy, 256 * energy * energy)
+    return Fraction(factor, 256) ** 2 * radius_squared >= distance * distance
+
+
+def edist_decimal(factor, threshold, energy, sx, sy):
+    getcontext().prec = 80
+    radius = (Decimal(sx * sx + sy * sy)).sqrt() / (16 * energy)
+    return Decimal(energy) + radius * Decimal(factor) / 256 - Decimal(threshold)
+
+
+def test_edist_boundary_case():
+    assert edist_pass(1024, 300, 100, 48000, 64000)
+    assert not edist_pass(1024, 301, 100, 48000, 64000)
+    assert edist_pass(1024, 299, 100, 48000, 64000)
+    assert not edist_pass(1023, 300, 100, 48000, 64000)
+    assert not edist_pass(1024, 300, 99, 99 * 480, 99 * 640)
+    assert edist_pass(1024, 300, 101, 101 * 480, 101 * 640)
+    assert not edist_pass(1024, 300, 100, 100 * 479, 100 * 640)
+    assert edist_pass(1024, 300, 100, 100 * 481, 100 * 640)
+
+
+def test_edist_random_against_fractions():
+    rng = random.Random(40)
+    near = 0
+    for trial in range(20000):
+        energy = rng.randrange(1, 1 << 17)
+        sx = rng.randrange(-(1 << 15), 1 << 15) * energy // rng.choice([1, 1, 3, 7])
+        sy = rng.randrange(-(1 << 15), 1 << 15) * energy // rng.choice([1, 1, 3, 7])
+        factor = rng.randrange(1 << 16)
+        threshold = rng.randrange(1 << 17)
+        if trial % 4 == 0:
+            # Pick the threshold next to the real boundary
+            margin = edist_decimal(factor, 0, energy, sx, sy)
+            threshold = min(max(int(margin) + rng.randint(-1, 1), 0), (1 << 17) - 1)
+            near += 1
+        got = edist_pass(factor, threshold, energy, sx, sy)
+        assert got == edist_rational(factor, threshold, energy, sx, sy)
+        value = edist_decimal(factor, threshold, energy, sx, sy)
+        if abs(value) > Decimal(10) ** -40:
+            assert got == (value >= 0)
+    assert near > 1000
+
+
+# Pair formation
+def test_pair_formation_full_load():
+    clusters = {}
+    for frame in range(10):
+        for top in (0, 1):
+            clusters[(frame, top)] = [PairCluster(frame, s, 100, 3, 0, 0, 0, 0) for s in range(4)]
+    pairs = candidate_pairs(clusters, 8)
+    assert len(pairs) == 144
+    assert sum(1 for _, _, dt in pairs if dt == 0) == 16
+    keys = {(t.frame, t.slot, b.frame, b.slot) for t, b, _ in pairs}
+    assert len(keys) == 144
+    assert all(max(t.frame, b.frame) == 8 and abs(t.frame - b.frame) <= 4 for t, b, _ in pairs)
+    formed = set()
+    for frame in range(4, 10):
+        formed |= {(t.frame, t.slot, b.frame, b.slot) for t, b, _ in candidate_pairs(clusters, frame)}
+    expected = {(ft, st, fb, sb) for ft in range(10) for fb in range(10) for st in range(4) for sb in range(4)
+                if abs(ft - fb) <= 4 and max(ft, fb) >= 4}
+    assert formed == expected
+
+
+def test_pair_window_and_lower_energy_cluster():
+    config = {"enable": 1, "sum_en": 0, "diff_en": 0, "edist_en": 1, "coplanar_en": 0, "emin": 0,
+              "emax": (1 << 17) - 1, "nmin": 0, "sum_min": 0, "sum_max": (1 << 18) - 1,
+              "diff_max": (1 << 17) - 1, "edist_f": 1024, "edist_threshold": 300, "coplanar_max": 0,
+              "window": 2}
+    low = PairCluster(0, 0, 100, 1, 48000, 64000, 0, 0)
+    high = PairCluster(0, 0, 1000, 1, 0, 0, 0, 0)
+    assert decisions(config, low, high, 2) == (0b11111, True)
+    assert decisions(config, low, high, 3) == (0b11111, False)
+    far = PairCluster(0, 0, 100, 1, 0, 0, 0, 0)
+    assert decisions(config, low, far, 0)[0] >> 3 & 1 == 1
+    assert decisions(config, far, low, 0)[0] >> 3 & 1 == 0
+    config["window"] = 7
+    assert decisions(config, low, high, 4)[1] and not decisions(config, low, high, 5)[1]
+
+
+# Hodoscope
+from hodo import layer_hits, persistent  # noqa: E402
+
+
+def test_hodo_hit_rule_brute_force():
+    rng = random.Random(50)
+    for _ in range(3000):
+        tiles = rng.randrange(1, 13)
+        values = [rng.choice([0, 0, 1, 5, 10, 20, 8191]) for _ in range(tiles)]
+        hit_threshold = rng.choice([0, 1, 5, 10])
+        tile_threshold = rng.choice([0, 10, 15, 20, 30, 16382])
+        got = layer_hits(values, hit_threshold, tile_threshold)
+        for t in range(tiles):
+            def v(k):
+                return values[k] if 0 <= k < tiles and values[k] >= max(hit_threshold, 1) else 0
+            sums = [v(t), v(t - 1) + v(t), v(t) + v(t + 1)]
+            assert got[t] == (v(t) > 0 and any(s >= tile_threshold for s in sums))
+
+
+def test_hodo_persistency():
+    hits = {10: {3}, 12: {4}}
+    assert persistent(hits, 10, 0) == {3}
+    assert persistent(hits, 11, 0) == set()
+    assert persistent(hits, 17, 7) == {3, 4}
+    assert persistent(hits, 18, 7) == {4}
+    assert persistent(hits, 19, 7) == {4} and persistent(hits, 20, 7) == set()
+
+
+# Pulser and cosmic coincidence
+from multcalib import MultCalib, Pulser, lfsr_step  # noqa: E402
+
+
+def gf2_matrix_multiply(a, b):
+    """Product of two 32x32 matrices over GF(2), each a list of column bit masks"""
+    result = []
+    for column in b:
+        value = 0
+        for k in range(32):
+            if column >> k & 1:
+                value ^= a[k]
+        result.append(value)
+    return result
+
+
+def gf2_matrix_power(matrix, exponent):
+    result = [1 << k for k in range(32)]
+    while exponent:
+        if exponent & 1:
+            result = gf2_matrix_multiply(result, matrix)
+        matrix = gf2_matrix_multiply(matrix, matrix)
+        exponent >>= 1
+    return result
+
+
+def test_lfsr_period():
+    # The step is linear, so its period is the order of its matrix
+    step = [lfsr_step(1 << k) for k in range(32)]
+    identity = [1 << k for k in range(32)]
+    period = (1 << 32) - 1
+    assert gf2_matrix_power(step, period) == identity
+    for prime in (3, 5, 17, 257, 65537):
+        assert gf2_matrix_power(step, period // prime) != identity
+    state = 1
+    for _ in range(1000):
+        state = lfsr_step(state)
+        assert state != 0
+
+
+def test_pulser_periodic_against_arithmetic():
+    rng = random.Random(60)
+    for step in (1 << 28, 0, 1, (1 << 32) - 1, 0x12345678, rng.randrange(1 << 32)):
+        pulser = Pulser()
+        config = {"step": step, "random": 0}
+        for n in range(1, 3000):
+            expected = (n * step) >> 32 != ((n - 1) * step) >> 32
+            assert pulser.step(config) == expected
+    pulser = Pulser()
+    fired = [n for n in range(64) if pulser.step({"step": 1 << 28, "random": 0})]
+    assert fired == [15, 31, 47, 63]
+
+
+def test_cosmic_window():
+    config = {"cosmic_threshold": 10, "cosmic_top_en": 1, "cosmic_bottom_en": 1, "cosmic_window": 256,
+              "pulser": {"step": 0, "random": 0}}
+    unit = MultCalib()
+    for frame in range(1000, 1260):
+        aux = {}
+        if frame == 1000:
+            aux = {1: 10}
+        if frame in (1256, 1257):
+            aux = {2: 500}
+        unit.release(frame, aux, config, [])
+    assert unit.cosmic_source(1256, config)
+    assert not unit.cosmic_source(1257, config)
+    assert not unit.cosmic_source(1000, config)
+    config["cosmic_window"] = 300
+    assert not unit.cosmic_source(1257, config)
+    config["cosmic_top_en"] = 0
+    assert unit.cosmic_source(1257, config) and not unit.cosmic_source(1000, config)
+
+
+# Link checker and buffer, with link 0 enabled at unit gain so that a hit's energy is its raw value
+import links  # noqa: E402
+import regs  # noqa: E402
+from build import INCOMPLETE, LATE, OVERFLOW, PROTOCOL, UNLOCKED  # noqa: E402
+from tct_model import Stimulus, Transfer, run_model  # noqa: E402
+
+LINK_SYNC_CYCLE = 40
+LINK_SYNC_FRAME = 1000
+LINK_ALIGN = 48
+LINK_FIRST = 1100
+
+
+def release_cycle(frame):
+    return LINK_SYNC_CYCLE + 2 * (frame - LINK_SYNC_FRAME + LINK_ALIGN)
+
+
+def early_cycle(frame):
+    return release_cycle(frame - 65) - 10
+
+
+def latest_cycle(frame):
+    return release_cycle(frame) - 11
+
+
+def run_link_zero(placed, lead, last_frame=LINK_FIRST + 60):
+    """Link 0 sends every frame as one empty record, except the frames placed as (first cycle, hits)"""
+    stim = Stimulus(cycles=release_cycle(last_frame) + 60)
+    stim.sync = [(LINK_SYNC_CYCLE, LINK_SYNC_FRAME)]
+    for channel in range(16):
+        stim.apb.append(Transfer(2 + 3 * channel, True, regs.CAL_TABLE + 4 * channel, 1 << 31 | 4096 << 16))
+    stim.apb.append(Transfer(60, True, regs.COMMIT, 1))
+    for link in range(BUILDS["small"].num_links):
+        stim.links.append((45, link, link_record(LINK_SYNC_FRAME, 3, 0, 0, LINK_SYNC_FRAME)))
+        free = 46
+        for frame in range(LINK_SYNC_FRAME, last_frame + 40):
+            if link == 0 and frame in placed:
+                start, hits = placed[frame]
+                assert start >= free, f"frame {frame} cannot start in cycle {start}"
+                records = [link_record(frame, 0, i == len(hits) - 1, c, raw) for i, (c, raw) in enumerate(hits)]
+            else:
+                start = max(free, release_cycle(frame) - 2 * (lead if link == 0 else 30))
+                records = [link_record(frame, 1, 1, 0, 0)]
+            for k, word in enumerate(records):
+                stim.links.append((start + k, link, word))
+            free = start + len(records)
+    stim.links.sort(key=lambda item: (item[0], item[1]))
+
+    outcome = {}
+    original = links.Link.release
+
+    def release(link, model, cycle, frame):
+        mark, hits, aux = original(link, model, cycle, frame)
+        if link.index == 0:
+            outcome[frame] = (mark, dict(hits))
+        return mark, hits, aux
+
+    links.Link.release = release
+    try:
+        model = run_model("small", stim, verbose=False)
+    finally:
+        links.Link.release = original
+    counts = [model.final_counters[regs.LINK_COUNT + 4 * k] for k in range(regs.NUM_LINK_COUNTERS)]
+    return outcome, counts
+
+
+def full_frames(first, count, start):
+    placed = {}
+    for k in range(count):
+        placed[first + k] = (start + 16 * k, [(c, 100 + 16 * k + c) for c in range(16)])
+    return placed
+
+
+def test_link_burst_ends_at_latest_arrival():
+    start = latest_cycle(LINK_FIRST + 7) - 127
+    outcome, counts = run_link_zero(full_frames(LINK_FIRST, 8, start), lead=63)
+    assert counts[:UNLOCKED] == [0] * UNLOCKED and counts[UNLOCKED + 1:] == [0]
+    for k in range(8):
+        mark, hits = outcome[LINK_FIRST + k]
+        assert not mark
+        assert hits == {c: 100 + 16 * k + c for c in range(16)}
+
+
+def test_link_overflow_of_nine_frames():
+    start = latest_cycle(LINK_FIRST + 8) - 143
+    outcome, counts = run_link_zero(full_frames(LINK_FIRST, 9, start), lead=70)
+    assert counts[OVERFLOW] == 10 and counts[INCOMPLETE] == 1 and counts[LATE] == 0
+    assert all(not outcome[LINK_FIRST + k][0] for k in range(8))
+    mark, hits = outcome[LINK_FIRST + 8]
+    assert mark and sorted(hits) == list(range(10, 16))
+
+
+def test_link_early_limit():
+    placed = {LINK_FIRST: (early_cycle(LINK_FIRST), [(3, 500), (9, 200)]),
+              LINK_FIRST + 20: (early_cycle(LINK_FIRST + 20) - 1, [(3, 500), (9, 200)])}
+    outcome, counts = run_link_zero(placed, lead=70)
+    assert outcome[LINK_FIRST] == (False, {3: 500, 9: 200})
+    assert outcome[LINK_FIRST + 20] == (True, {9: 200})
+    assert counts[PROTOCOL] == 1 and counts[INCOMPLETE] == 1 and counts[LATE] == 0
+
+
+def test_link_latest_arrival():
+    placed = {LINK_FIRST: (latest_cycle(LINK_FIRST) - 1, [(3, 500), (9, 200)]),
+              LINK_FIRST + 20: (latest_cycle(LINK_FIRST + 20), [(3, 500), (9, 200)])}
+    outcome, counts = run_link_zero(placed, lead=30)
+    assert outcome[LINK_FIRST] == (False, {3: 500, 9: 200})
+    assert outcome[LINK_FIRST + 20] == (True, {3: 500})
+    assert counts[LATE] == 1 and counts[INCOMPLETE] == 1 and counts[PROTOCOL] == 0

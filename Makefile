@@ -29,11 +29,19 @@ TESTS += unit/readout
 TESTS += unit/link_rx
 TESTS += unit/seed
 TESTS += unit/commit_drop
+TESTS += unit/hist
+TESTS += unit/hodo
+TESTS += unit/pair
+TESTS += unit/position
 
 # Modules that start a test from a random state
 RANDOM_START.fifo := tct_fifo
 RANDOM_START.link_rx := tct_link_rx tct_timebase
 RANDOM_START.seed := tct_seed tct_compact
+RANDOM_START.position := tct_position tct_position_geometry
+RANDOM_START.hist := tct_hist tct_hist_bank tct_csr fakeram7_256x256 fakeram7_64x256
+RANDOM_START.hodo := tct_hodo tct_mult_calib
+RANDOM_START.pair := tct_pair tct_pair_edist tct_pair_judge
 
 TEST_NAMES := $(notdir $(TESTS))
 
@@ -41,8 +49,8 @@ TEST_NAMES := $(notdir $(TESTS))
 KNOWN_FAILURES_FILE := dv/tests/known_failures.txt
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' $(KNOWN_FAILURES_FILE) 2>/dev/null | awk 'NF { print $$1 }')
 
-# Judge a finished run from its log, $(call judge_run,NAME,LOG)
-judge_run = if grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(2); then \
+# Judge a finished run from its summary line and the simulator's exit status, $(call judge_run,NAME,LOG)
+judge_run = if grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(2) && grep -q '^simulator exit status 0$$' $(2); then \
     echo "test $(1): passed"; \
   elif echo " $(KNOWN_FAILURES) " | grep -q " $(1) "; then \
     echo "test $(1): failed, listed in $(KNOWN_FAILURES_FILE)"; \
@@ -89,7 +97,9 @@ $(addprefix test-,$(TEST_NAMES)): test-%:
 	@test -n "$(call test_top,$*)" || { echo "test $*: no tb_*.sv"; exit 1; }
 	@echo "test $*: running $(call test_top,$*) with seed $(SEED)"
 	@mkdir -p $(BUILD_DIR)/test/$*
-	-cd $(BUILD_DIR)/test/$* && $(call sim_run,$(call test_top,$*),$(CURDIR)/$(call test_dir,$*)/files.f,$(SEED),$(RANDOM_START.$*)) 2>&1 | tee sim.log
+	cd $(BUILD_DIR)/test/$* && status=0 && \
+	  { $(call sim_run,$(call test_top,$*),$(CURDIR)/$(call test_dir,$*)/files.f,$(SEED),$(RANDOM_START.$*)) 2>&1 | tee sim.log || status=$$?; } && \
+	  echo "simulator exit status $$status" | tee -a sim.log
 	@$(call judge_run,$*,$(BUILD_DIR)/test/$*/sim.log)
 
 # Synthesis reads the large build
@@ -112,6 +122,29 @@ $(addprefix model-,$(notdir $(basename $(MODELS)))): model-%:
 	@echo "model $*: checking, limit $(MODEL_TIMEOUT) s"
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*/$* 2>&1 | tee $(BUILD_DIR)/model/$*/check.log
 	@echo "model $*: passed"
+
+# Position accuracy against float64 on the large and small builds, outside CI
+ACCURACY_BUILDS := large small
+ACCURACY_DIR = $(BUILD_DIR)/accuracy/$(1)
+ACCURACY_SCRIPT := dv/unit/position/accuracy/accuracy.py
+ACCURACY_DEFINE.small := +define+TCT_BUILD_SMALL
+
+.PHONY: accuracy $(addprefix accuracy-,$(ACCURACY_BUILDS))
+
+accuracy: $(addprefix accuracy-,$(ACCURACY_BUILDS))
+
+$(addprefix accuracy-,$(ACCURACY_BUILDS)): accuracy-%:
+	@rm -rf $(call ACCURACY_DIR,$*)
+	@mkdir -p $(call ACCURACY_DIR,$*)
+	@echo "accuracy $*: generating cases"
+	$(PYTHON) $(ACCURACY_SCRIPT) generate --build $* --out $(call ACCURACY_DIR,$*)
+	@printf '%s\n' $(ACCURACY_DEFINE.$*) '-F $(CURDIR)/dv/unit/position/accuracy/files.f' \
+	  > $(call ACCURACY_DIR,$*)/sim.f
+	@echo "accuracy $*: simulating"
+	cd $(call ACCURACY_DIR,$*) && $(call sim_run,tb_tct_position_accuracy,sim.f,$(SEED),) \
+	  +dir=$(CURDIR)/$(call ACCURACY_DIR,$*) 2>&1 | tee sim.log
+	@echo "accuracy $*: comparing with float64"
+	$(PYTHON) $(ACCURACY_SCRIPT) check --build $* --dir $(call ACCURACY_DIR,$*)
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }

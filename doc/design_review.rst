@@ -71,16 +71,20 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - Energy-distance decided from the CORDIC radius fails a cluster exactly on
        the boundary (R = 50 mm, F = 4, E = 100, threshold 300).
      - High
-     - Decided in integers from the exact centroid. Pair unit not built in this
-       release.
-     - Not built
+     - Decided in integers from the exact centroid, with
+       ``F^2 * (SX^2 + SY^2) >= 2^24 * D^2 * E^2``.
+     - ``test-pair`` (the boundary case with the threshold and the factor one
+       step either side, and random clusters against a floating-point
+       evaluation away from the boundary)
    * - 8
      - Buffered clusters carried values formed under the old energy-distance
        factor, so a pair straddling a commit mixed two configurations.
      - Medium
-     - A pair is judged entirely under its own frame's configuration. Pair unit
-       not built in this release.
-     - Not built
+     - A pair is judged entirely under its own frame's configuration. Every
+       cluster carries its decisions under the pending parameters too, and a
+       pair takes those of a cluster from before the switch.
+     - ``test-pair`` (a commit changing the factor, the threshold and the energy
+       cuts with buffered clusters on both sides of ``C``)
    * - 9
      - The threshold-table rebuild needs about 66 cycles against a commit lead of
        64 cycles.

@@ -43,7 +43,7 @@ Builds
      - 4
      - 2
      - 1
-   * - Link buffer, records
+   * - Link buffer, entries
      - 128
      - 128
      - 8
@@ -55,10 +55,14 @@ Builds
      - 2,048
      - 2,048
      - 8
+   * - Record ring row, words (``ROW_WORDS``)
+     - 32
+     - 32
+     - 32
    * - Record ring, words (``RING_WORDS``)
      - 65,536
-     - 32,768
-     - 64
+     - 65,536
+     - 256
    * - L1 accept queue (``L1A_DEPTH``)
      - 16
      - 16
@@ -111,19 +115,24 @@ Release
 ~~~~~~~
 
 Alignment is driven by time. Frame ``R`` is released in phase 0 of counter value
-``R + ALIGN_DELAY``. At its release the energies of every link for that frame are
-taken at once, and the frame moves on to cluster finding. The first released
-frame is ``S``. Frames before ``S`` are never released, and records for them are
-late. When a commit lowers ``ALIGN_DELAY``, the frames that the jump passes are
-never released and have no trigger word and no records. A released frame whose
-frame ``F + 4`` was passed over is not evaluated for clusters, so its word has no
-singles bits and it has no records. The frames released in the 14 frames after
-the jump can lose records that were still waiting in a link buffer. When a commit
-raises ``ALIGN_DELAY``, releases pause until the counter has caught up.
+``R + ALIGN_DELAY``, and this document calls that cycle ``T_R``. At its release
+every link reads the entries of frame ``R`` from its buffer over the two cycles
+of the frame. The energy map of the frame (every crystal, tile and aux line, with
+the alignment-error flags) is handed to cluster finding in cycle ``T_R + 3``,
+which is phase 1 of counter ``R + ALIGN_DELAY + 1``. The first released frame is
+``S``. Frames before ``S`` are never released, and records for them are late.
 ``ALIGN_DELAY`` is 8 to 88.
 
-In this document ``R`` is the oldest frame not yet released. A record for a frame
-below ``R`` is late.
+In this document ``R`` is the release pointer, the frame after the last released
+frame (``S`` before the first release). A frame passed by a lowered
+``ALIGN_DELAY`` therefore counts as released.
+
+A commit that changes ``ALIGN_DELAY`` realigns the links (see "Realignment"
+under "Classification"). When it lowers the value, the frames that the jump
+passes are never released and have no trigger word and no records. A released
+frame whose frame ``F + 4`` was passed over is not evaluated for clusters, so its
+word has no singles bits and it has no records. When it raises the value,
+releases pause until the counter has caught up. No frame is released twice.
 
 Ports
 -----
@@ -279,6 +288,13 @@ sync record before its first frame and may repeat it between frames.
 Link lock
 ~~~~~~~~~
 
+A record that arrives in cycle ``a`` is checked in cycle ``a + 2`` and, when it
+is stored, written into the link buffer at the end of cycle ``a + 10``. Every
+check against the release pointer uses ``R_w``, the value of ``R`` at the end of
+cycle ``a + 10``, which is the release pointer as it will stand at the write.
+While releases run one frame per frame period, ``R_w`` is
+``k + 6 - ALIGN_DELAY`` for a record that arrives in counter frame ``k``.
+
 Each link extends the 8-bit frame numbers of its records to 16 bits from its own
 sequence, so a link that falls far behind can never be merged into a frame 256
 later. After reset a link is unlocked. An unlocked link drops every record but a
@@ -286,92 +302,169 @@ sync record and counts it as ``UNLOCKED``. Until the block has taken its frame
 sync, every record, sync records included, is dropped and counted as
 ``UNLOCKED``. A sync record for frame ``N`` locks the link, and ``N`` is then the
 next frame expected. A sync record on a locked link that announces a frame other
-than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``.
+than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``. Locks
+and ``cur`` are kept through a realignment.
 
-On a locked link let ``cur`` be the frame of the last record that was not a
-duplicate, whatever happened to it afterwards.
-A record with 8-bit frame ``f`` has the signed step ``d = f - cur`` modulo 256,
-in the range -128 to 127, and the extended frame ``cur + d``. A record with
-``d < 0``, or with ``d = 0`` after the last record of ``cur``, is a duplicate.
-A record whose extended frame lies more than 128 frames below ``R`` unlocks the
-link and is counted as late. The link then waits for a sync record.
+On a locked link let ``cur`` be the frame of the last record that was neither a
+duplicate nor 128 or more frames beyond ``R_w``, whatever happened to it
+afterwards. A record with 8-bit frame ``f`` has the signed step
+``d = f - cur`` modulo 256, in the range -128 to 127, and the extended frame
+``cur + d``. A record with ``d < 0``, or with ``d = 0`` after the last record of
+``cur``, is a duplicate. A record whose extended frame lies more than 128 frames
+below ``R_w`` unlocks the link and is counted as late. The link then waits for a
+sync record.
 
 Classification
 ~~~~~~~~~~~~~~
 
-Every record that is not dropped earlier enters the link buffer of 128 records.
-The reader takes one record per cycle from the buffer for frames in the staging
-window ``[R, R+14)``. A record for a later frame waits in the buffer. A hit
-record is calibrated and stored in the staging slot of its frame.
+Records are checked as they arrive, in the link's own frame order. A hit or aux
+record that passes every check is calibrated and written into the link buffer
+of 128 entries as one entry: its channel, its calibrated energy (the raw
+amplitude for an aux record) and the low bits of its frame. Empty records, sync
+records and ``LAST`` flags are not stored. The checks are made in the order of
+the table, and the first that applies decides.
 
 .. list-table::
    :header-rows: 1
 
-   * - Condition
+   * - Check
+     - Condition
      - Action
      - Counter
-   * - Record for a frame below ``R``, found on arrival, when read from the buffer or when stored
-     - Dropped
-     - ``LATE``
-   * - Record arriving while the link is unlocked
+   * - 1
+     - Record before the frame sync, or a record other than sync on an unlocked link
      - Dropped
      - ``UNLOCKED``
-   * - Step ``d < 0``, or ``d = 0`` after the last record of the frame
+   * - 2
+     - Sync record
+     - Locks or relocks the link
+     - ``PROTOCOL`` when a locked link is told a frame other than ``cur + 1``
+   * - 3
+     - Step ``d < 0``, or ``d = 0`` after the last record of the frame
      - Dropped
      - ``DUPLICATE``
-   * - Second hit on one channel in one frame, or second aux record on one line
-     - Dropped, the first is kept
-     - ``DUPLICATE``
-   * - Reserved kind, aux on a crystal link, aux channel above 2, empty without ``LAST``, hit on a switched-off channel, extended frame 128 or more above ``R``
+   * - 4
+     - Extended frame more than 128 below ``R_w``
+     - Dropped, the link unlocks
+     - ``LATE``
+   * - 5
+     - Extended frame 128 or more beyond ``R_w``
+     - Dropped, ``cur`` unchanged
+     - ``PROTOCOL``
+   * - 6
+     - Extended frame below ``R_w``
+     - Dropped
+     - ``LATE``
+   * - 7
+     - Extended frame 65 to 127 beyond ``R_w`` (beyond the early limit)
+     - Dropped, frame marked
+     - ``PROTOCOL``
+   * - 8
+     - Reserved kind, aux on a crystal link, aux channel above 2, empty without ``LAST``, hit on a switched-off channel
      - Dropped
      - ``PROTOCOL``
-   * - Record arriving at a full buffer
-     - Dropped, frames marked
+   * - 9
+     - Second hit on one channel, or second aux record on one line, in one frame
+     - Dropped, the first is kept
+     - ``DUPLICATE``
+   * - 10
+     - Hit or aux record of a frame below the last frame stored for the link
+     - Dropped, frame marked
+     - ``DUPLICATE``
+   * - 11
+     - Hit or aux record while 128 entries are held for the link
+     - Dropped, frame marked
      - ``OVERFLOW``
-   * - Frame released with no record of it at the staging write before the release
-     - Frame marked
-     - ``MISSING``
-   * - Frame released with records at the staging write but without its last record
-     - Frame marked
+   * - 12
+     - Any other hit or aux record
+     - Stored
+     -
+   * - 13
+     - Empty record with ``LAST``
+     - Nothing stored
+     -
+
+A record that reaches check 8 has arrived in time for its frame, whatever
+happens to it there, and closes its frame when it carries ``LAST``. Records
+dropped by checks 1 to 7 leave the closed state of their frame unchanged, but a
+record dropped by check 7 moves ``cur`` like any other record. The channel
+check of row 9 covers the records of the frame that arrived in time since the
+last in-time record of another frame. Check 10 keeps the buffer in frame order,
+and it only applies after a sync record has relocked the link to an earlier
+frame. The switched-off check uses the calibration table that the link is using
+at the check (see "Commit").
+
+The entries held for a link, when a record that arrived in cycle ``a`` is
+checked, are the records stored from earlier arrivals, less the entries of
+frames released in cycle ``a`` or before, and less the entries dropped by a
+realignment at the release of a frame ``C`` with ``T_C`` at or before ``a``.
+
+The checker keeps the state of every frame for each link. At the release of
+frame ``R`` each link reads the entries of ``R`` from the head of its buffer,
+eight in each of the two cycles of the frame (ten on a hodoscope link), places
+each energy at its channel and each aux amplitude at its line, and frees the
+entries. A frame of 16 hits, or of 16 tiles and 3 aux records on a hodoscope
+link, is therefore always read whole. The frame is then judged for the link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame state at its release
+     - Counter
+   * - Marked (check 7, 10 or 11, or a realignment)
      - ``INCOMPLETE``
+   * - No record arrived in time
+     - ``MISSING``
+   * - Records arrived in time, none with ``LAST``
+     - ``INCOMPLETE``
+   * - Closed by a record that arrived in time
+     -
 
-The checks on arrival drop a record before it enters the buffer. They are made
-in this order, and the first that applies decides: unlocked, more than 128 frames
-below ``R`` (late, and the link unlocks), duplicate by step, below ``R`` (late),
-128 or more above ``R`` (protocol), full buffer (overflow). A record dropped as a
-duplicate or as 128 or more above ``R`` changes neither ``cur`` nor the closed
-state of its frame. Every other record
-enters the buffer and takes a place in it, and the remaining checks are made when
-it is read. A record dropped there (reserved kind, aux on a crystal link, aux
-channel above 2, empty without ``LAST``, switched-off channel, second hit or aux)
-still closes its frame when it carries ``LAST``. Overflow marks
-a range of frames. The range opens at the frame of the first record dropped at a
-full buffer, grows to the frame of every later record dropped at a full buffer, and closes once
-its last frame has been released. Every frame in the range is marked for the
-link.
+A frame released as missing or incomplete on any link carries the
+alignment-error flag. Clusters and trigger records of that frame carry it into
+the readout. A late record is never stored in another frame, and a frame that
+lost a record to an early, late or overflow drop is never released complete
+without the flag. Each counter is 32 bits per link and wraps.
 
-A frame released with any mark from any link carries the alignment-error flag.
-Clusters and trigger records of that frame carry it into the readout. A late
-record is never stored in another frame. Its own frame was already marked missing
-or incomplete at its release, unless the frame was never released or the link was
-relocked to an earlier frame. Each counter is 32 bits per link and wraps.
+Realignment
+^^^^^^^^^^^
+
+A commit that changes ``ALIGN_DELAY`` takes effect from the release after frame
+``C``, and it realigns every link around the release of ``C``:
+
+- Every entry of a frame after ``C`` that is still in a link buffer at the end
+  of cycle ``T_C + 1`` is dropped and counted in ``FLUSHED``, one count per
+  entry. These are the entries of records that arrived in cycle ``T_C - 9`` or
+  before.
+- Every frame after ``C`` of which a record arrived in time in cycle
+  ``T_C - 9`` or before is marked, so it is released as incomplete if it is
+  released at all.
+- Records that arrive in cycle ``T_C - 8`` or later are checked against the new
+  release schedule through ``R_w``, and are kept.
+- Locks and ``cur`` are kept, so no link needs a new sync record.
+
+With a lowered value the frames passed by the jump are never released, and
+their records are late from cycle ``T_C - 8`` on. With a raised value the frames
+after ``C`` wait in the buffers until releases resume, and the early limit keeps
+counting from the paused ``R_w``. A commit that leaves ``ALIGN_DELAY`` unchanged
+does not realign.
 
 Link latency
 ~~~~~~~~~~~~
 
-A link's records for frame ``F`` must arrive no earlier than counter value
-``F + ALIGN_DELAY - 75``, so at most 64 frames wait in the buffer at the full
-link rate of one record per cycle. They must arrive early enough to be stored
-before frame ``F`` is released. A record passes from the link port to the
-staging slot in at most 12 cycles when the buffer holds no earlier record. A
-frame spends 28 cycles in the staging window, so a frame of 16 hits, or of 16
-tiles and 3 aux records on a hodoscope link, whose records are all in the buffer
-when the frame enters the window, meets its release.
+A record of frame ``F`` is in time when it arrives in cycle ``T_F - 11`` or
+before, which is phase 1 of counter ``F + ALIGN_DELAY - 6``. A record that
+arrives in cycle ``T_F - 10`` or later is late. A record of a frame more than 64
+frames beyond ``R_w`` is dropped as early (check 7), which while releases run
+one per frame period means an arrival before counter ``F + ALIGN_DELAY - 70``.
 
-Note that records are read from the buffer in order. When two consecutive frames
-on one link each carry 16 hits, the second frame can only start to be read after
-the first, and its last records miss its release. The staging window, not the
-buffer depth, therefore limits the burst that one link can carry.
+Within these limits a link must send the records of frame ``F`` no earlier than
+counter value ``F + ALIGN_DELAY - 64``. At the full link rate of one record per
+cycle, which is two records per frame, at most 127 entries are then held, and
+no record is lost. A burst above that rate is absorbed as long as the entries
+held stay below 128. For example, a link that holds no other entry can send
+eight frames ``F`` to ``F + 7`` of 16 hits each back to back, one record per
+cycle, with the last record in cycle ``T_(F+7) - 11``, and every hit is used.
 
 Calibration
 ~~~~~~~~~~~
@@ -384,8 +477,10 @@ pedestal ``ped`` (per sample, 4 fractional bits), gain ``gain`` (MeV per count,
 
 where the difference and the product are exact signed integers and ``round``
 rounds to nearest with ties to even. The result is therefore correctly rounded
-for every input. Energy 0 means no hit. Hodoscope tiles are calibrated in the
-same way. Aux records are not calibrated, and the released value of an aux line
+for every input. Energy 0 means no hit. A hit is calibrated when it is checked,
+with the table and sample count that its link is using in that cycle (see
+"Commit"). Hodoscope tiles are calibrated in the same way. Aux records are not
+calibrated, and the released value of an aux line
 is the largest raw amplitude received for it in the frame over all hodoscope
 links.
 
@@ -440,6 +535,179 @@ clusters 0 to 3. Further seeds are counted exactly by number in the compact
 overflow counter of their half, and the clusters of that half and frame carry the
 overflow flag.
 
+Position
+--------
+
+Every cluster gets a position from the position unit: the energy-weighted sums
+of its column and row positions, the centroid ``(x, y)``, the radius
+``hypot(x, y)`` and the angle ``atan(x/y)`` in degrees. Column and row positions
+come from two loadable geometry tables, so no geometry is fixed in the logic. The
+arithmetic below is exact integer arithmetic, and every step that drops bits
+names its rounding, so a model that follows it gives the same bits as the block.
+
+Geometry tables
+~~~~~~~~~~~~~~~
+
+The column table holds ``XCOL[c]`` for ``c`` = 0 to ``COLS``-1 at register
+``0x6000 + 4c``, and the row table holds ``YROW[r]`` for ``r`` = 0 to
+``ROWS``-1 at register ``0x6200 + 4r``. The positions are the centres of the
+crystal front faces in millimetres, with x along the columns and y along the
+rows, positive in the top half.
+
+.. list-table:: Geometry table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:16
+     -
+     - Read 0, writes ignored
+   * - 15:0
+     - ``POSITION``
+     - Signed, 4 fractional bits (1/16 mm), -2048 to 2047.9375 mm
+
+Writes go to the shadow copy and reads return it. The active copy takes the
+shadow copy at the commit, so every cluster of frame ``C`` and later uses the new
+tables and every earlier cluster the old ones. Reset loads both copies with the
+defaults.
+
+The reference documents give neither the crystal size nor the width of the beam
+gap. The defaults therefore assume a pitch of 15 mm in both directions and 20 mm
+between the inner faces of the two halves, centred on the beam. In units of
+1/16 mm they are
+
+- ``XCOL[c] = 120 * (2c - COLS + 1)``,
+- ``YROW[r] = 120 * (2r - ROWS + 1) + 160`` in the top half and
+  ``120 * (2r - ROWS + 1) - 160`` in the bottom half.
+
+In the large build this gives -457.5 to 457.5 mm for the columns and 17.5 to
+122.5 mm for the top rows. You should load the surveyed positions before a run.
+
+Arithmetic
+~~~~~~~~~~
+
+The inputs are the cluster's column ``col``, row ``row``, energy ``E`` and six
+line sums. ``colsum[k]`` is the sum of the best-hit energies of the window
+crystals in column ``col-1+k``, and ``rowsum[k]`` that of the window crystals in
+row ``row-1+k`` (``k`` = 0, 1, 2), with crystals beyond an edge or across the
+beam gap counted as empty. Each set of line sums adds up to ``E``, and ``E`` is
+at least 1. Below, ``floor`` rounds toward minus infinity, as an arithmetic
+right shift does.
+
+1. Weighted sums. ``Xk`` is ``XCOL[col-1+k]`` when that column exists and 0
+   otherwise, and ``Yk`` is ``YROW[row-1+k]`` when that row exists and 0
+   otherwise (a row across the beam gap keeps its table value, and its line sum
+   is 0). Then ``SX = colsum[0]*X0 + colsum[1]*X1 + colsum[2]*X2`` and
+   ``SY = rowsum[0]*Y0 + rowsum[1]*Y1 + rowsum[2]*Y2``, exact, in MeV times
+   1/16 mm.
+2. Reciprocal of ``E``. ``p = floor(log2(E))`` (0 to 16) and
+   ``M = E * 2^(16-p)``, so ``2^16 <= M < 2^17``. The seed index is
+   ``i = floor(M / 2^7) - 512`` (0 to 511) and the seed
+   ``R0 = floor(2^24 / (1025 + 2i) + 1/2)`` (8196 to 16368). One Newton step
+   follows: ``T = M * R0``, ``D = 2^31 - T`` and ``R = floor(R0 * D / 2^22)``.
+   ``R * 2^-(22+p)`` approximates ``1/E``.
+3. Centroid. ``QX = floor(SX * 2^(8-p))`` and
+   ``x = floor((QX * R + 2^27) / 2^28)``. ``y`` is formed from ``SY`` in the same
+   way. Both have 6 fractional bits (1/64 mm). Because ``R * 2^-(22+p)`` never
+   exceeds ``1/E``, both lie within -131,072 to 131,068 and need no clamp.
+4. Vector. ``bits(v)`` is the bit length of ``v`` for ``v >= 0`` and of
+   ``-v-1`` for ``v < 0``, and ``L = max(bits(SX), bits(SY))`` (0 to 33). Then
+   ``A = floor(SY * 2^(24-L))`` and ``B = floor(SX * 2^(24-L))``. When ``SY < 0``,
+   ``A`` is replaced by ``-A-1`` and ``B`` by ``-B-1``. The angle is taken from
+   the sums rather than from ``x`` and ``y``, because the reciprocal cancels in
+   ``x/y`` and the sums are exact, so the angle keeps its accuracy close to the
+   beam axis.
+5. Rotation. With ``X0 = A``, ``Y0 = B`` and ``Z0 = 0``, for ``n`` = 0 to 17:
+   when ``Yn >= 0``, ``X(n+1) = Xn + floor(Yn / 2^n)``,
+   ``Y(n+1) = Yn - floor(Xn / 2^n)`` and ``Z(n+1) = Zn + ATAN[n]``; otherwise
+   ``X(n+1) = Xn - floor(Yn / 2^n)``, ``Y(n+1) = Yn + floor(Xn / 2^n)`` and
+   ``Z(n+1) = Zn - ATAN[n]``. The constants are
+   ``ATAN[n] = floor(degrees(atan(2^-n)) * 2^18 + 1/2)``.
+6. Angle. ``angle = floor((Z18 + 2^9) / 2^10)``, clamped to -23,040 to 23,040
+   (-90 to 90 degrees), in 1/256 degree. When ``SX`` and ``SY`` are both 0 the
+   angle is 0.
+7. Radius. The gain constant is ``G = floor(2^20 / K + 1/2) = 636,751``, with
+   ``K`` the product of ``sqrt(1 + 2^-2n)`` over ``n`` = 0 to 17. Then
+   ``CR = floor(R * G / 2^20)``, ``s = 44 + p - L`` and
+   ``radius = floor((X18 * CR + 2^(s-1)) / 2^s)``, with 6 fractional bits
+   (1/64 mm). It stays below 185,400 (2,897 mm) for any table contents.
+
+.. list-table:: Rotation constants ``ATAN[n]``
+   :header-rows: 1
+
+   * - ``n``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - ``ATAN[n]``
+     - 11,796,480
+     - 6,963,869
+     - 3,679,517
+     - 1,867,780
+     - 937,515
+     - 469,214
+   * - ``n``
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+   * - ``ATAN[n]``
+     - 234,664
+     - 117,339
+     - 58,671
+     - 29,335
+     - 14,668
+     - 7,334
+   * - ``n``
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+     - 17
+   * - ``ATAN[n]``
+     - 3,667
+     - 1,833
+     - 917
+     - 458
+     - 229
+     - 115
+
+.. list-table:: Position of a cluster
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Unit
+     - Value
+   * - ``sx``, ``sy``
+     - 34, signed
+     - MeV x 1/16 mm
+     - ``SX``, ``SY``
+   * - ``x``, ``y``
+     - 18, signed
+     - 1/64 mm
+     - Centroid
+   * - ``radius``
+     - 18
+     - 1/64 mm
+     - Distance of the centroid from the beam axis
+   * - ``angle``
+     - 16, signed
+     - 1/256 degree
+     - ``atan(x/y)``, -90 to 90 degrees
+
+Against a float64 evaluation of ``x = SX/(16E)``, ``y = SY/(16E)``,
+``radius = hypot(x, y)`` and ``angle = degrees(atan(x/y))``, the centroid and
+the radius are within 0.05 mm and the angle within 0.005 degrees for any table
+contents and any cluster.
+
 Trigger sources
 ---------------
 
@@ -457,22 +725,22 @@ Trigger sources
      - Built
    * - Pair instance ``i``
      - ``8 + i``
-     - Not built, reads 0
+     - Built
    * - LED
      - 12
-     - Not built, reads 0
+     - Built
    * - Cosmic
      - 13
-     - Not built, reads 0
+     - Built
    * - Hodoscope
      - 14
-     - Not built, reads 0
+     - Built
    * - Pulser
      - 15
-     - Not built, reads 0
+     - Built
    * - Multiplicity
      - 16
-     - Not built, reads 0
+     - Built
 
 Sources of instances that a build does not have read 0.
 
@@ -511,11 +779,322 @@ cluster of its half the instance forms these decisions.
      - ``L1L2X_EN``
 
 The coefficients are 32-bit signed integers in units of 2^-16 MeV, and cut 3 is
-exact in rational arithmetic. ``E`` is the full 17-bit sum. The hodoscope unit is
-not built in this release, so decisions 4 to 7 are 0 and enabling one of them
-stops the instance from firing. An enabled instance fires in a half and frame
+exact in rational arithmetic. ``E`` is the full 17-bit sum. Decisions 4 to 7 are
+the hodoscope flags of the cluster, which the next section defines. An enabled
+instance fires in a half and frame
 when any cluster passes cut 1 and every enabled cut. It then writes one record
 with every decision of the first passing cluster in cluster order.
+
+Hodoscope
+~~~~~~~~~
+
+The hodoscope unit finds the hit tiles of every released frame, keeps each hit
+for a programmed number of frames, and gives every cluster four flags, which
+every singles instance uses as its decisions 4 to 7.
+
+In one layer of one half, let ``e(t)`` be the released energy of tile ``t``
+(0 to ``TILES``-1), with 0 for no hit. The value ``v(t)`` of the tile is
+``e(t)`` when ``e(t)`` is at least 1 and at least ``HODO_HIT_THRESHOLD``, and 0
+otherwise. Tile ``t`` is hit in the frame when ``v(t) > 0`` and at least one of
+``v(t)``, ``v(t-1) + v(t)`` and ``v(t) + v(t+1)`` is at or above
+``HODO_TILE_THRESHOLD``. The sums are exact. Positions beyond either end of the
+layer have value 0, and tiles of another layer or half are never neighbours.
+
+With ``P = HODO_PERSIST + 1`` (1 to 8 frames), a tile is persistent in frame
+``F`` when it was hit in any released frame of ``[F-P+1, F]``. Frames that were
+never released have no hits. A layer of a half is hit in frame ``F`` when any of
+its tiles is persistent in ``F``. Layer 1 is ``L`` = 0 and layer 2 is ``L`` = 1.
+
+A cluster of frame ``F`` in half ``h`` with the signed coordinate X gets these
+flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Flag
+     - Set when
+   * - 4
+     - Layer 1 hit
+     - Layer 1 of half ``h`` is hit in ``F``
+   * - 5
+     - Layer 2 hit
+     - Layer 2 of half ``h`` is hit in ``F``
+   * - 6
+     - Layers matched
+     - Some layer-1 tile ``a`` and layer-2 tile ``b`` of half ``h`` are both
+       persistent in ``F`` and bit ``b`` of match entry ``h*TILES + a`` is set
+   * - 7
+     - Layers and X matched
+     - Some pair ``a``, ``b`` as for decision 6 has X inside the range of tile
+       ``a`` and inside the range of tile ``b``
+
+The match table has ``2*TILES`` entries at byte address ``0x6400 + 4e``. Entry
+``e = h*TILES + a`` holds in bits ``[TILES-1:0]`` the mask of the layer-2 tiles
+of half ``h`` that layer-1 tile ``a`` matches. The range table has ``4*TILES``
+entries at byte address ``0x6600 + 4e``, one per tile index
+``e = (2*h + L)*TILES + t``.
+
+.. list-table:: Range entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 13:8
+     - ``XMAX``
+     - Largest X in range, signed
+   * - 5:0
+     - ``XMIN``
+     - Smallest X in range, signed
+
+X lies inside the range when ``XMIN <= X <= XMAX``. Other bits of both tables
+read 0 and ignore writes. Reset clears both tables, shadow and active, so
+decisions 6 and 7 are 0 until the tables are loaded and committed.
+
+Every frame is judged under its own configuration. The thresholds and ``P`` of
+frame ``F`` are those in force for ``F``, and the clusters of ``F`` use the
+tables in force for ``F``. A hit keeps the frame in which it was found, and a
+commit neither clears nor extends it. For example, with ``P`` raised from 2 to
+8 at commit frame ``C``, a hit of frame ``C-1`` is persistent in frames ``C-1``
+to ``C+6``. Reset clears every hit, so no tile is persistent from a frame before
+the reset.
+
+Pair
+~~~~
+
+A pair instance looks for a top and a bottom cluster that are close in time.
+Every top cluster of frame ``tT`` and bottom cluster of frame ``tB`` with
+``|tT - tB| <= 4`` form one pair, which belongs to frame ``t``, the later of the
+two, and has the time difference ``dt = |tT - tB|``. Frame numbers are compared
+modulo 2^16. Frames that were never evaluated have no clusters, and clusters of
+frames evaluated before a reset never pair with clusters after it.
+
+Every pair of frame ``t`` is judged under the parameters in force for frame
+``t``, and this holds for the decisions of both of its clusters, also for a
+cluster of an earlier frame. For example, when a commit at frame ``C`` changes
+``EDIST_F``, a pair of a cluster of frame ``C-2`` and a cluster of frame ``C``
+uses the new factor for both clusters, and a pair of clusters of frames ``C-3``
+and ``C-1`` the old one. A pair instance forms these decisions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Pass when
+     - Enable
+   * - Energy
+     - Both clusters have ``EMIN <= E <= EMAX`` and ``N >= NMIN``
+     - Always on
+   * - Window
+     - ``dt <= WINDOW``, where values above 4 act as 4
+     - Always on
+   * - Sum
+     - ``SUM_MIN <= ET + EB <= SUM_MAX``
+     - ``SUM_EN``
+   * - Difference
+     - ``|ET - EB| <= DIFF_MAX``
+     - ``DIFF_EN``
+   * - Energy-distance
+     - The energy-distance bit of the lower-energy cluster, which is the top one
+       when ``ET = EB``
+     - ``EDIST_EN``
+   * - Coplanarity
+     - ``|AT - AB| <= COPLANAR_MAX``
+     - ``COPLANAR_EN``
+
+``ET`` and ``EB`` are the full 17-bit energies of the top and the bottom
+cluster, and ``AT`` and ``AB`` their angles from the position unit in 1/256
+degree. Sums and differences are exact, without wrap or saturation.
+
+The energy-distance cut is ``E + R * F >= H`` in rational arithmetic, with ``R``
+the distance in millimetres of the exact centroid ``(SX/E, SY/E)`` from the
+origin of the geometry tables, ``F`` the value of ``EDIST_F`` in 1/256 MeV per
+mm, and ``H`` the value of ``EDIST_THRESHOLD`` in MeV. Because
+``R = sqrt(SX^2 + SY^2) / (16 * E)``, the cut is decided in integers. With
+``D = H - E``, the energy-distance bit of a cluster is 1 when ``D <= 0`` or
+
+.. code-block:: text
+
+    F^2 * (SX^2 + SY^2) >= 2^24 * D^2 * E^2
+
+and 0 otherwise. Every product is exact. For example, a cluster of
+``E = 100`` whose centroid is at (30, 40) mm has ``SX = 48,000`` and
+``SY = 64,000``, so with ``F = 1,024`` (4 MeV per mm) both sides are
+``2^24 * 200^2 * 100^2`` at ``H = 300``, and the bit is 1. At ``H = 301`` it
+is 0.
+
+An enabled instance fires for frame ``t`` when any pair of frame ``t`` passes
+the energy and window decisions and every enabled cut. A disabled cut is still
+decided and recorded. The instance then writes one pair record with the
+decisions of the first passing pair in this order:
+
+1. Each top cluster of frame ``t`` in cluster order, with the bottom clusters of
+   frames ``t-1``, ``t-2``, ``t-3`` and ``t-4`` in that order, each frame's
+   clusters in cluster order.
+2. Each bottom cluster of frame ``t`` in cluster order, with the top clusters of
+   frames ``t``, ``t-1``, ``t-2``, ``t-3`` and ``t-4`` in that order, each
+   frame's clusters in cluster order.
+
+.. list-table:: Pair record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:55
+     - Type 0x0D4
+   * - 54:52
+     - Instance
+   * - 50
+     - Coplanarity decision
+   * - 49
+     - Energy-distance decision
+   * - 48
+     - Difference decision
+   * - 47
+     - Sum decision
+   * - 46
+     - Energy decision
+   * - 41:32
+     - ``T`` of frame ``t``
+   * - 31
+     - Alignment error of either cluster
+   * - 30:28
+     - ``dt``
+   * - 27:26
+     - Cluster index of the top cluster
+   * - 25:24
+     - Cluster index of the bottom cluster
+   * - 15:0
+     - Frame number ``t``
+
+Multiplicity and calibration triggers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The multiplicity and calibration unit forms sources 12 to 16 and writes the
+multiplicity and calibration records. The decisions of frame ``F`` exist when
+the clusters of ``F`` are evaluated, that is when ``F`` and ``F+4`` are both
+released. A released frame whose clusters are never evaluated has sources 12 to
+16 at 0 and no multiplicity or calibration record, as it has no singles. Its
+aux lines still count for the cosmic trigger and it still advances the pulser.
+
+The multiplicity trigger counts, per half, the clusters of frame ``F`` with
+``MULT_EMIN <= E <= MULT_EMAX`` and ``N >= MULT_NMIN``, where ``E`` is the full
+17-bit sum. With ``W`` = ``MULT_WINDOW`` (0 acts as 1 and values above 16 act as
+16), ``S_top`` and ``S_bottom`` are the sums of these counts over the frames
+``[F-W+1, F]`` of their half, and ``S_total = S_top + S_bottom``. Frames without
+evaluated clusters count 0. Source 16 is set when ``MULT_CTRL.EN`` is 1,
+``S_top >= MULT_MIN.TOP``, ``S_bottom >= MULT_MIN.BOTTOM`` and
+``S_total >= MULT_MIN.TOTAL``. Each frame's counts are formed under the cut of
+that frame's configuration, and ``W`` and the minima are those of frame ``F``,
+so a commit leaves the counts of an open window as they were.
+
+The calibration triggers use the aux lines released with the frame (the largest
+raw amplitude received for each line, 0 when none was received) and the
+hodoscope layers. A line passes in a frame when its amplitude is at least 1 and
+at or above its threshold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Index
+     - Set in frame ``F`` when
+   * - LED
+     - 12
+     - ``LED_EN`` is 1 and the LED line passes ``LED_THRESHOLD``
+   * - Cosmic
+     - 13
+     - See below
+   * - Hodoscope
+     - 14
+     - At least one of ``HODO_TOP_EN`` and ``HODO_BOT_EN`` is 1, and in every
+       enabled half both layers are hit in ``F``
+   * - Pulser
+     - 15
+     - ``PULSER_EN`` is 1 and the pulser fires, see below
+
+The cosmic lines pass ``COSMIC_THRESHOLD``. Let ``D`` be ``COSMIC_WINDOW``, with
+values above 256 acting as 256. With both ``COSMIC_TOP_EN`` and
+``COSMIC_BOT_EN`` set, source 13 is set in ``F`` when the top line passes in
+``F`` and the bottom line passes in some released frame of ``[F-D, F]``, or the
+other way round. A coincidence is therefore marked once, in the frame of its
+later line. For example, with ``D`` = 256, a top pulse in frame 1000 and a bottom
+pulse in frame 1256 set the source in frame 1256, and a bottom pulse in frame
+1257 sets nothing. With one side enabled, the source is set in every frame in
+which that side passes. With neither, it is 0. Whether a line passed in an
+earlier frame was decided under the threshold of that frame.
+
+The pulser has a 32-bit phase accumulator ``A`` and a 32-bit LFSR state ``S``,
+and both step once at every released frame, whether the pulser is enabled or
+not. In periodic mode (``PULSER_RANDOM`` = 0), ``A`` becomes
+``(A + PULSER_STEP) mod 2^32`` and the pulser fires when that sum carries past
+2^32. In random mode, ``S`` becomes ``(S >> 1) XOR (S[0] ? 0x80200003 : 0)``,
+the Galois form of ``x^32 + x^22 + x^2 + x + 1`` with period ``2^32 - 1``, and
+the pulser fires when the new ``S`` is below ``PULSER_STEP``. Reset, and the
+first released frame at or after every commit frame ``C``, set ``A = 0`` and
+``S = 1`` before that frame's step. With ``PULSER_STEP`` = 2^28 the periodic
+pulser therefore fires in frames ``C+15``, ``C+31`` and so on, and
+``PULSER_STEP`` = 0 never fires.
+
+Apart from that restart, a commit changes no state of the unit. The thresholds,
+enables, windows and step of frame ``F`` are those in force for ``F``. Reset
+clears the multiplicity counts, the memory of earlier cosmic pulses and the
+pulser.
+
+A multiplicity record is written for a frame with source 16 set, and a
+calibration record for a frame with any of sources 12 to 15 set. Both carry the
+alignment-error flag of the frame's own release.
+
+.. list-table:: Multiplicity record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:55
+     - Type 0x0D6
+   * - 54:47
+     - ``S_total``
+   * - 46:40
+     - ``S_bottom``
+   * - 39:33
+     - ``S_top``
+   * - 31
+     - Alignment error
+   * - 25:16
+     - ``T``
+   * - 15:0
+     - Frame number
+
+.. list-table:: Calibration record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:55
+     - Type 0x0D5
+   * - 54
+     - Pulser fired (source 15)
+   * - 53
+     - Hodoscope (source 14)
+   * - 52
+     - Cosmic (source 13)
+   * - 51
+     - LED (source 12)
+   * - 50
+     - Both layers of the bottom half hit
+   * - 49
+     - Both layers of the top half hit
+   * - 48
+     - Cosmic bottom line passed in this frame
+   * - 47
+     - Cosmic top line passed in this frame
+   * - 41:32
+     - ``T``
+   * - 31
+     - Alignment error
+   * - 15:0
+     - Frame number
 
 Trigger word
 ------------
@@ -621,22 +1200,81 @@ Singles record:
    * - 15:0
      - Frame number
 
-Unused bits are 0. Types 0x0D4 (pair), 0x0D5 (calibration) and 0x0D6
-(multiplicity) are reserved for the units not built in this release.
+Position record, which follows its cluster record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:55
+     - Type 0x0D8
+   * - 54:41
+     - ``x`` in 1/16 mm, signed (``x >>> 2``), saturated to -8192 and 8191
+   * - 40:27
+     - ``y`` in 1/16 mm, signed (``y >>> 2``), saturated to -8192 and 8191
+   * - 26:14
+     - ``radius`` in 1/16 mm (``radius >> 2``), saturated at 8191
+   * - 13:0
+     - ``angle`` in 1/64 degree, signed (``angle >>> 2``)
+
+The fields ``x``, ``y``, ``radius`` and ``angle`` are those of the position unit
+(see "Position"), and the shifts round towards minus infinity. Unused bits are
+0. The pair record is given in "Pair", and the multiplicity and calibration
+records in "Multiplicity and calibration triggers".
 
 The records of one frame are written together into the record ring, in this
-order: top clusters 0 to 3, bottom clusters 0 to 3, then for each singles
-instance in turn its top and its bottom record. A frame has at most 22 words
-in the large build.
+order:
+
+1. Top clusters 0 to 3, each followed by its position record.
+2. Bottom clusters 0 to 3, each followed by its position record.
+3. For each singles instance in turn, its top and then its bottom record.
+4. One pair record for each pair instance that fired, in instance order.
+5. The multiplicity record, when source 16 is set.
+6. The calibration record, when any of sources 12 to 15 is set.
+
+.. list-table:: Largest number of words in one frame
+   :header-rows: 1
+
+   * - Build
+     - Clusters and positions
+     - Singles
+     - Pairs
+     - Multiplicity and calibration
+     - Total
+   * - Large
+     - 16
+     - 8
+     - 4
+     - 2
+     - 30
+   * - Small
+     - 16
+     - 4
+     - 2
+     - 2
+     - 24
+   * - Formal
+     - 16
+     - 2
+     - 1
+     - 2
+     - 21
+
+Every frame fits one row of the record ring (``ROW_WORDS``, 32 words).
 
 Readout
 -------
 
-The record ring holds ``RING_WORDS`` words and the frame index the start of each
-of the last ``INDEX_FRAMES`` frames written. The records of frame ``F`` are
-written a fixed few cycles after frame ``F + 30`` is released. Frames that were
-never released are never written, and a window frame that was never written is
-not available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a
+The record ring holds one row of ``ROW_WORDS`` words for each of the last
+``INDEX_FRAMES`` frames written, frame ``F`` in row ``F mod INDEX_FRAMES``. The
+frame index holds the frame number and word count of every row. The records of
+frame ``F`` are written in one cycle, a fixed few cycles after frame ``F + 30``
+is released, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
+whatever their number. A frame whose ``F + 30`` is never released, because it was
+never released itself or because a lowered ``ALIGN_DELAY`` passed over
+``F + 30``, is never written, and a window frame that was never written is not
+available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a
 commit with the write of frame ``C``, and an accept uses the values in force when
 its event starts.
 
@@ -645,8 +1283,8 @@ that finds the queue full is dropped and counted, and the next event sent carrie
 the ``L1A_DROPPED`` flag. ``o_busy`` is asserted while ``L1A_DEPTH - 4`` or more
 accepts wait in the queue (1 or more in the formal build). The accept whose event
 is being sent no longer counts. Accepts are
-served in arrival order, each once the records of frame ``F + AFTER`` have been
-written. An accept must arrive no later than counter frame
+served in arrival order, each once the records of frame ``F + AFTER`` or of a
+later frame have been written. An accept must arrive no later than counter frame
 ``F + LATENCY + 512``.
 
 An event contains these words in order:
@@ -700,16 +1338,24 @@ the beam gap.
    * - 15:0
      - Word count of the event, header and trailer included
 
-A window frame is available when it was written since reset and neither its index
-entry nor any of its words has been overwritten. The readout checks every word
-against the writer's position as it reads it. A frame or word that is not
+A window frame is available when it is at or after the first frame written since
+reset and its index entry still holds its frame number, that is while frame
+``F + INDEX_FRAMES`` has not been written. The readout checks every word against
+the writer's position as it reads it. A frame or word that is not
 available is left out and sets ``DATA_LOST``, so a word from a later frame is
 never sent in place of the original. The writer never waits for the reader, and
 backpressure on the stream never delays the trigger path. An accept whose window
 left the index while it waited in the queue is sent as an event without records
-and with ``DATA_LOST`` set. Near the limit of the index and the ring, the exact
-frame at which data counts as lost depends on the reader's timing. Tests must
+and with ``DATA_LOST`` set. Near the limit of the index, the exact frame at which
+data counts as lost depends on the reader's timing. Tests must
 accept either the complete frame or ``DATA_LOST``, but never a wrong word.
+
+Index entries are not cleared by reset. A frame that a lowered ``ALIGN_DELAY``
+skips keeps the entry of an older frame in its row, which is told apart by its
+frame number. When the frame numbers after a reset repeat frames written before
+it and ``ALIGN_DELAY`` is lowered within the first 2,048 frames written after
+the reset, a skipped frame can find its own number in an entry from before the
+reset, and its old records are sent. You must avoid that combination.
 
 Configuration
 -------------
@@ -823,6 +1469,81 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - RW, shadow
      - 4095
      - [11:0], records per event
+   * - 0x1030
+     - ``HODO_HIT_THRESHOLD``
+     - RW, shadow
+     - 0
+     - [12:0], MeV
+   * - 0x1034
+     - ``HODO_TILE_THRESHOLD``
+     - RW, shadow
+     - 0
+     - [13:0], MeV
+   * - 0x1038
+     - ``HODO_PERSIST``
+     - RW, shadow
+     - 0
+     - [2:0], persistence in frames minus 1
+   * - 0x1040
+     - ``MULT_CTRL``
+     - RW, shadow
+     - 0
+     - [0] ``EN``
+   * - 0x1044
+     - ``MULT_EMIN``
+     - RW, shadow
+     - 0
+     - [16:0], MeV
+   * - 0x1048
+     - ``MULT_EMAX``
+     - RW, shadow
+     - 0x1FFFF
+     - [16:0], MeV
+   * - 0x104C
+     - ``MULT_NMIN``
+     - RW, shadow
+     - 0
+     - [3:0]
+   * - 0x1050
+     - ``MULT_WINDOW``
+     - RW, shadow
+     - 1
+     - [4:0], frames (1 to 16)
+   * - 0x1054
+     - ``MULT_MIN``
+     - RW, shadow
+     - 0
+     - [6:0] ``TOP``, [14:8] ``BOTTOM``, [23:16] ``TOTAL``
+   * - 0x1060
+     - ``CALIB_CTRL``
+     - RW, shadow
+     - 0
+     - [0] ``LED_EN``, [1] ``COSMIC_TOP_EN``, [2] ``COSMIC_BOT_EN``, [3] ``HODO_TOP_EN``, [4] ``HODO_BOT_EN``, [5] ``PULSER_EN``, [6] ``PULSER_RANDOM``
+   * - 0x1064
+     - ``LED_THRESHOLD``
+     - RW, shadow
+     - 0
+     - [15:0], raw amplitude
+   * - 0x1068
+     - ``COSMIC_THRESHOLD``
+     - RW, shadow
+     - 0
+     - [15:0], raw amplitude
+   * - 0x106C
+     - ``COSMIC_WINDOW``
+     - RW, shadow
+     - 0
+     - [8:0], frames (0 to 256)
+   * - 0x1070
+     - ``PULSER_STEP``
+     - RW, shadow
+     - 0
+     - [31:0], phase step or random threshold
+   * - 0x1080
+     - ``HIST_CTRL``
+     - RW, shadow
+     - 0x5
+     - [3:0] ``ENERGY_SHIFT``, [4] ``FILTER_EN``, [25:16] ``FILTER_CRYSTAL``
    * - 0x1100 + 0x40i
      - ``SINGLE_CTRL``
      - RW, shadow
@@ -853,6 +1574,61 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - RW, shadow
      - 0
      - [31:0], signed, 2^-16 MeV
+   * - 0x1200 + 0x40i
+     - ``PAIR_CTRL``
+     - RW, shadow
+     - 0
+     - [0] ``EN``, [1] ``SUM_EN``, [2] ``DIFF_EN``, [3] ``EDIST_EN``, [4] ``COPLANAR_EN``
+   * - 0x1204 + 0x40i
+     - ``PAIR_EMIN``
+     - RW, shadow
+     - 0
+     - [16:0], MeV
+   * - 0x1208 + 0x40i
+     - ``PAIR_EMAX``
+     - RW, shadow
+     - 0x1FFFF
+     - [16:0], MeV
+   * - 0x120C + 0x40i
+     - ``PAIR_NMIN``
+     - RW, shadow
+     - 0
+     - [3:0]
+   * - 0x1210 + 0x40i
+     - ``PAIR_SUM_MIN``
+     - RW, shadow
+     - 0
+     - [17:0], MeV
+   * - 0x1214 + 0x40i
+     - ``PAIR_SUM_MAX``
+     - RW, shadow
+     - 0x3FFFF
+     - [17:0], MeV
+   * - 0x1218 + 0x40i
+     - ``PAIR_DIFF_MAX``
+     - RW, shadow
+     - 0x1FFFF
+     - [16:0], MeV
+   * - 0x121C + 0x40i
+     - ``PAIR_EDIST_F``
+     - RW, shadow
+     - 0
+     - [15:0], MeV per mm (8 fractional bits)
+   * - 0x1220 + 0x40i
+     - ``PAIR_EDIST_THRESHOLD``
+     - RW, shadow
+     - 0
+     - [16:0], MeV
+   * - 0x1224 + 0x40i
+     - ``PAIR_COPLANAR_MAX``
+     - RW, shadow
+     - 0xFFFF
+     - [15:0], degrees (8 fractional bits)
+   * - 0x1228 + 0x40i
+     - ``PAIR_WINDOW``
+     - RW, shadow
+     - 4
+     - [2:0], frames (0 to 4)
    * - 0x1400 + 4b
      - ``TRIG_MAP``
      - RW, shadow
@@ -868,11 +1644,31 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - RW, shadow
      - enable 0
      - Calibration entry ``e``, 0 to ``NUM_LINKS*16-1``
+   * - 0x6000 + 4c
+     - ``GEO_COL``
+     - RW, shadow
+     - build
+     - Column ``c`` position, 0 to ``COLS``-1, see Geometry tables
+   * - 0x6200 + 4r
+     - ``GEO_ROW``
+     - RW, shadow
+     - build
+     - Row ``r`` position, 0 to ``ROWS``-1, see Geometry tables
+   * - 0x6400 + 4e
+     - ``HODO_MATCH``
+     - RW, shadow
+     - 0
+     - Match entry ``e``, 0 to ``2*TILES``-1, see Hodoscope
+   * - 0x6600 + 4e
+     - ``HODO_RANGE``
+     - RW, shadow
+     - 0
+     - Range entry ``e``, 0 to ``4*TILES``-1, see Hodoscope
    * - 0x8000 + 0x20l + 4k
      - ``LINK_COUNT``
      - RO
      - 0
-     - Counter ``k`` of link ``l``: 0 late, 1 missing, 2 duplicate, 3 incomplete, 4 protocol, 5 overflow, 6 unlocked
+     - Counter ``k`` of link ``l``: 0 late, 1 missing, 2 duplicate, 3 incomplete, 4 protocol, 5 overflow, 6 unlocked, 7 flushed
    * - 0x9000 + 4b
      - ``TRIG_RAW_COUNT``
      - RO
@@ -933,9 +1729,31 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - RO
      - 0
      - Frames released with the alignment-error flag
+   * - 0x9500 + 4s
+     - ``SOURCE_COUNT``
+     - RO
+     - 0
+     - Frames with trigger source ``s`` set before the prescaler, ``s`` 0 to 16
+   * - 0xA000 + 4c
+     - ``HIST_RATE``
+     - RO
+     - 0
+     - Clusters seeded at crystal ``c``, see Histograms
+   * - 0xB000 + 4b
+     - ``HIST_ENERGY``
+     - RO
+     - 0
+     - Clusters in energy bin ``b``, see Histograms
 
 Out-of-range values are stored as written. ``HIT_WINDOW`` above 4 acts as 4.
 ``SINGLE_XMIN`` resets to -32, so cut 2 passes every cluster until it is set.
+``HIST_CTRL.FILTER_CRYSTAL`` holds only the bits that a crystal index needs (10
+in the large build, 8 in the small and 4 in the formal build), and the others
+read 0.
+
+The table window runs from 0x4000 to 0x7FFC. The word at address ``A`` is entry
+``(A - 0x4000) / 4`` of the table bus, and only the entries of the tables listed
+above are in the map.
 
 Interrupt status bits: [0] commit done, [1] commit refused, [2] sync mismatch,
 [3] frame released with alignment error, [4] compact overflow, [5] late trigger
@@ -945,8 +1763,11 @@ word, [6] L1 accept dropped, [7] event truncated. ``o_irq`` is the OR of
 APB transfers
 ~~~~~~~~~~~~~
 
-Every transfer completes in its access phase, without wait states. A read
-returns the value that the register or counter held in the setup cycle. A write
+Every transfer completes in its first access cycle, without wait states, except
+a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes one
+wait state. ``PREADY`` is low in its first access cycle and high in the second,
+which carries the data. A read returns the value that the register, counter or
+bin held in the setup cycle. A write
 takes effect at the end of the access cycle, and its checks use the state of that
 cycle. A transfer
 completes with ``PSLVERR`` and changes nothing in these cases:
@@ -964,15 +1785,22 @@ Commit
 ~~~~~~
 
 Shadow registers and tables hold what software writes. The logic uses active
-copies. Writing 1 to ``COMMIT`` picks the commit frame ``C = R + 48`` and sets
+copies. Writing 1 to ``COMMIT`` picks the commit frame ``C = R + 72`` and sets
 ``PENDING``. Every unit copies the shadow to its active configuration at the
 start of its own processing of frame ``C``, so every frame is processed entirely
 under one configuration. When a lowered ``ALIGN_DELAY`` skips frame ``C``, a unit
-switches at the first frame after ``C`` that it processes. In a link reader, a
-record of frame ``C`` or later that is read before frame ``C`` is released uses
-the new calibration table, and every other record the table in force before the
-commit. The new table is in force for every record from the release of frame
-``C`` on.
+switches at the first frame after ``C`` that it processes.
+
+A link switches to the new calibration table and sample count at the first
+record of frame ``C`` or later that arrives in time (reaches check 8 of
+"Classification"), or in the cycle in which frame ``C`` or a later frame is
+released, whichever comes first. The hit that causes the switch and every hit checked after it use the new
+table, and every hit checked before it the old one. Records are checked in frame
+order, and the lead of 72 frames exceeds the early limit of 64 frames plus the
+check pipeline, so no record of frame ``C`` is checked before the commit is
+requested. Every hit of frame ``C`` and later therefore uses the new table and
+every earlier hit the old one, unless a relock takes the link back to a frame
+before ``C``.
 ``PENDING`` clears at the 32nd release after the first release of frame ``C``
 or later, which is the release of frame ``C + 32`` unless a lowered
 ``ALIGN_DELAY`` skipped frames, and the commit-done interrupt bit is set.
@@ -992,7 +1820,56 @@ where they coincide. Counter reads return the snapshot copy. Writing
 ``MON_CTRL.SNAPSHOT`` copies every counter at the next phase 0, and
 ``MON_CTRL.CLEAR`` clears every counter then. With both bits set, the snapshot
 takes the values before the clear. Events of the cycle in which the clear takes
-effect are counted after it.
+effect are counted after it. The histograms are cleared by the same write in the
+same cycle, but they have no snapshot copy (see Histograms).
+
+``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``
+of the table in "Trigger sources" is set, before the source map and the
+prescalers, whether or not the frame's word leaves. A frame is counted in the
+cycle in which ``TRIG_RAW_COUNT`` counts it, so a snapshot or clear divides the
+frames at the same point for both.
+
+Histograms
+~~~~~~~~~~
+
+Two histograms count the clusters that leave cluster finding. ``HIST_RATE``
+``c`` counts the clusters whose seed is crystal ``c``. ``HIST_ENERGY`` ``b``
+counts the clusters with ``b = min(E >> ENERGY_SHIFT, HIST_BINS - 1)``, where
+``E`` is the 17-bit cluster energy (before the record field saturates) and
+``HIST_BINS`` is 256 in the large and small builds and 16 in the formal build.
+With ``HIST_CTRL.FILTER_EN`` set, only clusters whose seed is crystal
+``FILTER_CRYSTAL`` enter the energy histogram, and the rate histogram still
+counts every cluster. A cluster of frame ``F`` is binned with the ``HIST_CTRL``
+value in force for frame ``F``, so a commit changes the binning from the
+clusters of frame ``C`` on. Every bin is 32 bits and wraps.
+
+Both histograms take every cluster, up to four in each cycle and eight in each
+frame, in every frame, and lose none. The bins are held as the sum of a word in
+a one-port RAM and a small pending counter per bin. Every cluster is added to
+the pending counter of its bin at once. A sweeper visits the RAM rows in turn,
+eight bins a row, and moves their pending counts into the RAM. A row is visited
+at least once every five cycles per row of the histogram, and a pending counter
+is wide enough for every cluster that its bin can take in that time (four a
+cycle in an energy bin), so no count is ever lost. Histogram reads take the RAM
+port before the sweeper, and because an APB setup cycle never follows another,
+the sweeper always keeps every other cycle.
+
+A read returns the exact count at its setup cycle: the RAM word, the pending
+count and any count that the sweeper is moving at that moment. A cluster counts
+in every read whose setup cycle is at least two cycles after the cycle in which
+it leaves cluster finding, and in no earlier read. At the top level the clusters
+of frame ``F`` leave cluster finding a fixed number of cycles after the release
+of frame ``F + 4``. Every cluster of frame ``F`` is counted by the release of frame
+``F + 16``, and none before the release of frame ``F + 4``.
+
+``MON_CTRL.CLEAR`` clears both histograms in the cycle in which it clears the
+counters. Clusters that leave cluster finding in the cycle before the clear or
+later count after it, and earlier clusters are dropped. A read whose setup cycle
+is the clear cycle returns the count before the clear. ``MON_CTRL.SNAPSHOT`` has
+no effect on the histograms, and a histogram read always returns the live count,
+so bins read one after another while clusters arrive come from different
+instants. Reset clears both histograms, and clusters are not counted while the
+block is in reset.
 
 Reset
 -----
@@ -1025,8 +1902,9 @@ Reset
      - Low
      - Low
 
-Reset clears the frame counter, the sync, the link locks, every counter, the
-queues, the ring pointers, and the shadow and active configuration, which take
+Reset clears the frame counter, the sync, the link locks, the link buffers and
+frame states, every counter, the queues, the ring pointers, and the shadow and
+active configuration, which take
 the reset values of the register table. Table data other than the enable bits is
 not reset. The ring contents are not reset, but nothing written before a reset is
 ever sent after it.
@@ -1039,12 +1917,24 @@ Concurrent requests
 
    * - Requests that meet
      - Outcome
-   * - A link record for frame ``R`` in the cycle of its release
-     - Late
+   * - A link record of frame ``F`` in cycle ``T_F - 11``, or in ``T_F - 10``
+     - In time, or late
+   * - A hit checked while the release of an earlier frame frees entries
+     - Entries of frames released in the arrival cycle or before are free for it
+   * - The first record of frame ``C`` or later on a link and the release of frame ``C`` in one cycle
+     - The link switches once, and the record uses the new table
+   * - A commit that changes ``ALIGN_DELAY`` and records in flight
+     - Records that arrived in cycle ``T_C - 9`` or before are flushed for frames after ``C``, later ones are kept
    * - ``COMMIT`` written in the cycle in which ``PENDING`` clears
      - Refused with ``PSLVERR``, because the write sees ``PENDING`` of its own cycle
    * - ``MON_CTRL.CLEAR`` and counter events in the same cycle
      - The events of that cycle count after the clear
+   * - A histogram read and a cluster of the same bin
+     - The read counts the cluster when its setup cycle is at least two cycles after the cluster leaves cluster finding
+   * - A histogram read whose setup cycle is the cycle of ``MON_CTRL.CLEAR``
+     - The read returns the count before the clear
+   * - A histogram read and the sweeper on the same row
+     - The read returns the exact count, whichever part of it the RAM holds
    * - ``IRQ_STATUS`` write of 1 and a new event on the same bit in one cycle
      - The bit stays set
    * - L1 accept at a full queue in the cycle an entry leaves

@@ -11,7 +11,6 @@ package tct_pkg;
   localparam int LINK_BUF_DEPTH = 8;
   localparam int TRIG_RING_FRAMES = 8;
   localparam int INDEX_FRAMES = 8;
-  localparam int RING_WORDS = 64;
   localparam int L1A_DEPTH = 2;
   localparam int HIST_BINS = 16;
   localparam int LATENCY_MIN = 4;
@@ -25,7 +24,6 @@ package tct_pkg;
   localparam int LINK_BUF_DEPTH = 128;
   localparam int TRIG_RING_FRAMES = 1024;
   localparam int INDEX_FRAMES = 2048;
-  localparam int RING_WORDS = 32768;
   localparam int L1A_DEPTH = 16;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
@@ -39,7 +37,6 @@ package tct_pkg;
   localparam int LINK_BUF_DEPTH = 128;
   localparam int TRIG_RING_FRAMES = 1024;
   localparam int INDEX_FRAMES = 2048;
-  localparam int RING_WORDS = 65536;
   localparam int L1A_DEPTH = 16;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
@@ -59,7 +56,6 @@ package tct_pkg;
   localparam int NUM_CAL_ENTRIES = NUM_LINKS * CH_PER_LINK;
   localparam int NUM_AUX = 3;
   localparam int MAX_CLUSTERS = 4;
-  localparam int STAGE_FRAMES = 14;
   localparam int HISTORY_FRAMES = 9;
   localparam int K_MAX = 4;
   localparam int NUM_SOURCES = 17;
@@ -70,12 +66,16 @@ package tct_pkg;
   // Timing constants in frames
   localparam int EVAL_OFFSET = 4;
   localparam int WORD_READY_FRAMES = 30;
-  localparam int COMMIT_LEAD = 48;
+  localparam int COMMIT_LEAD = 72;
   localparam int COMMIT_HOLD = 32;
   localparam int ALIGN_DELAY_MIN = 8;
   localparam int ALIGN_DELAY_MAX = 88;
-  localparam int LINK_EARLY_LIMIT = 128;
+  localparam int LINK_EARLY_LIMIT = 64;
   localparam int LINK_LOST_LIMIT = 128;
+  localparam int LINK_FAR_LIMIT = 128;
+
+  // Link receiver pipeline, in cycles from the port to the buffer write
+  localparam int LINK_WRITE_CYCLES = 10;
 
   // Field widths
   localparam int FRAME_W = 16;
@@ -119,6 +119,12 @@ package tct_pkg;
   localparam int RADIUS_W = 18;
   localparam int ANGLE_W = 16;
   localparam int ANGLE_FRAC = 8;
+  localparam int RECIP_W = 22;
+  localparam int RECIP_EXP_W = $clog2(SUM_W);
+  localparam int POSITION_LATENCY = 26;
+  localparam int SXY_LENGTH_W = $clog2(SXY_W);
+  localparam int CORDIC_W = 27;
+  localparam int CORDIC_MAG_W = CORDIC_W - 1;
 
   // Pair, hodoscope, multiplicity, calibration and histogram widths
   localparam int PAIR_SUM_W = SUM_W + 1;
@@ -126,6 +132,9 @@ package tct_pkg;
   localparam int EDIST_F_FRAC = 8;
   localparam int TILE_SUM_W = E_W + 1;
   localparam int PERSIST_W = 3;
+  localparam int HODO_LATENCY = 3;
+  localparam int MULT_CALIB_LATENCY = 6;
+  localparam int HODO_LAYERS = 2;
   localparam int MULT_WINDOW_W = 5;
   localparam int MULT_HALF_W = 7;
   localparam int MULT_TOTAL_W = 8;
@@ -134,6 +143,7 @@ package tct_pkg;
   localparam int HIST_SHIFT_W = 4;
   localparam int HIST_BIN_W = (HIST_BINS > 1) ? $clog2(HIST_BINS) : 1;
   localparam int ROW_WORDS = 32;
+  localparam int RING_WORDS = INDEX_FRAMES * ROW_WORDS;
 
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [E_W-1:0] energy_t;
@@ -204,12 +214,12 @@ package tct_pkg;
 
   // Position of one cluster: exact weighted sums, centroid, radius and angle
   typedef struct packed {
-    logic signed [SXY_W-1:0]    sx;
-    logic signed [SXY_W-1:0]    sy;
+    logic signed [SXY_W-1:0]   sx;
+    logic signed [SXY_W-1:0]   sy;
     logic signed [XY_W-1:0]    x;
     logic signed [XY_W-1:0]    y;
-    logic        [RADIUS_W-1:0] radius;
-    logic signed [ANGLE_W-1:0]  angle;
+    logic [RADIUS_W-1:0]       radius;
+    logic signed [ANGLE_W-1:0] angle;
   } position_t;
 
   // Record and event word types
@@ -342,10 +352,9 @@ package tct_pkg;
   endfunction
 
   // Multiplicity record
-  function automatic record_t mult_record(input logic [MULT_TOTAL_W-1:0] total,
-                                          input logic [MULT_HALF_W-1:0] bottom,
-                                          input logic [MULT_HALF_W-1:0] top, input frame_t frame,
-                                          input logic align_err);
+  function automatic record_t mult_record(
+      input logic [MULT_TOTAL_W-1:0] total, input logic [MULT_HALF_W-1:0] bottom,
+      input logic [MULT_HALF_W-1:0] top, input frame_t frame, input logic align_err);
     record_t word;
     word = '0;
     word[63:55] = TYPE_MULT;
@@ -430,28 +439,28 @@ package tct_pkg;
 
   // Pair instance configuration
   typedef struct packed {
-    logic                    enable;
-    logic                    sum_enable;
-    logic                    diff_enable;
-    logic                    edist_enable;
-    logic                    coplanar_enable;
-    sum_t                    emin;
-    sum_t                    emax;
-    logic [NHIT_W-1:0]       nmin;
-    logic [PAIR_SUM_W-1:0]   sum_min;
-    logic [PAIR_SUM_W-1:0]   sum_max;
-    sum_t                    diff_max;
-    logic [EDIST_F_W-1:0]    edist_f;
-    sum_t                    edist_threshold;
-    logic [ANGLE_W-1:0]      coplanar_max;
-    logic [K_W-1:0]          window;
+    logic                  enable;
+    logic                  sum_enable;
+    logic                  diff_enable;
+    logic                  edist_enable;
+    logic                  coplanar_enable;
+    sum_t                  emin;
+    sum_t                  emax;
+    logic [NHIT_W-1:0]     nmin;
+    logic [PAIR_SUM_W-1:0] sum_min;
+    logic [PAIR_SUM_W-1:0] sum_max;
+    sum_t                  diff_max;
+    logic [EDIST_F_W-1:0]  edist_f;
+    sum_t                  edist_threshold;
+    logic [ANGLE_W-1:0]    coplanar_max;
+    logic [K_W-1:0]        window;
   } cfg_pair_t;
 
   // Hodoscope configuration
   typedef struct packed {
-    energy_t                 hit_threshold;
-    logic [TILE_SUM_W-1:0]   tile_threshold;
-    logic [PERSIST_W-1:0]    persist;
+    energy_t               hit_threshold;
+    logic [TILE_SUM_W-1:0] tile_threshold;
+    logic [PERSIST_W-1:0]  persist;
   } cfg_hodo_t;
 
   // Multiplicity configuration
@@ -495,6 +504,11 @@ package tct_pkg;
     cfg_single_t [NUM_SINGLES-1:0] single;
     cfg_trig_t                     trig;
     cfg_readout_t                  readout;
+    cfg_pair_t [NUM_PAIRS-1:0]     pair;
+    cfg_hodo_t                     hodo;
+    cfg_mult_t                     mult;
+    cfg_calib_t                    calib;
+    cfg_hist_t                     hist;
   } cfg_t;
 
   // Trigger sources
@@ -508,6 +522,52 @@ package tct_pkg;
   localparam int SRC_MULT = 16;
   localparam int SRC_NONE = 31;
 
+  // Configuration reset values
+  localparam int RESET_ALIGN_DELAY = 48;
+  localparam int RESET_LATENCY = 256;
+  localparam int RESET_NSAMPLES = 1;
+  localparam int RESET_SEED_THRESHOLD = 100;
+  localparam int RESET_HIT_WINDOW = 4;
+  localparam int RESET_BEFORE = 2;
+  localparam int RESET_AFTER = 2;
+  localparam int RESET_WORD_LIMIT = 4095;
+  localparam int RESET_XMIN = -32;
+  localparam int RESET_PAIR_WINDOW = 4;
+  localparam int RESET_MULT_WINDOW = 1;
+  localparam int RESET_HIST_SHIFT = 5;
+
+  // Build the reset configuration
+  function automatic cfg_t cfg_reset();
+    cfg_t cfg;
+    cfg = '0;
+    cfg.run.align_delay = ALIGN_W'(RESET_ALIGN_DELAY);
+    cfg.run.latency = LATENCY_W'(RESET_LATENCY);
+    cfg.cluster.nsamples = NSAMP_W'(RESET_NSAMPLES);
+    cfg.cluster.seed_threshold = E_W'(RESET_SEED_THRESHOLD);
+    cfg.cluster.hit_window = K_W'(RESET_HIT_WINDOW);
+    cfg.readout.before_frames = WINDOW_W'(RESET_BEFORE);
+    cfg.readout.after_frames = WINDOW_W'(RESET_AFTER);
+    cfg.readout.word_limit = WORD_LIMIT_W'(RESET_WORD_LIMIT);
+    for (int i = 0; i < NUM_SINGLES; i++) begin
+      cfg.single[i].emax = '1;
+      cfg.single[i].xmin = COL_W'(RESET_XMIN);
+    end
+    for (int b = 0; b < TRIG_BITS; b++) begin
+      cfg.trig.map[b] = SRC_W'(SRC_NONE);
+    end
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      cfg.pair[i].emax = '1;
+      cfg.pair[i].sum_max = '1;
+      cfg.pair[i].diff_max = '1;
+      cfg.pair[i].coplanar_max = '1;
+      cfg.pair[i].window = K_W'(RESET_PAIR_WINDOW);
+    end
+    cfg.mult.emax = '1;
+    cfg.mult.window = MULT_WINDOW_W'(RESET_MULT_WINDOW);
+    cfg.hist.energy_shift = HIST_SHIFT_W'(RESET_HIST_SHIFT);
+    return cfg;
+  endfunction
+
   // Link error counters
   typedef enum logic [2:0] {
     LCNT_LATE       = 3'd0,
@@ -516,9 +576,10 @@ package tct_pkg;
     LCNT_INCOMPLETE = 3'd3,
     LCNT_PROTOCOL   = 3'd4,
     LCNT_OVERFLOW   = 3'd5,
-    LCNT_UNLOCKED   = 3'd6
+    LCNT_UNLOCKED   = 3'd6,
+    LCNT_FLUSHED    = 3'd7
   } link_counter_e;
-  localparam int NUM_LINK_COUNTERS = 7;
+  localparam int NUM_LINK_COUNTERS = 8;
 
   // Register map, byte addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -540,11 +601,32 @@ package tct_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RO_BEFORE = 16'h1020;
   localparam logic [APB_ADDR_W-1:0] REG_RO_AFTER = 16'h1024;
   localparam logic [APB_ADDR_W-1:0] REG_RO_WORD_LIMIT = 16'h1028;
+  localparam logic [APB_ADDR_W-1:0] REG_HODO_HIT_THRESHOLD = 16'h1030;
+  localparam logic [APB_ADDR_W-1:0] REG_HODO_TILE_THRESHOLD = 16'h1034;
+  localparam logic [APB_ADDR_W-1:0] REG_HODO_PERSIST = 16'h1038;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_CTRL = 16'h1040;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_EMIN = 16'h1044;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_EMAX = 16'h1048;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_NMIN = 16'h104C;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_WINDOW = 16'h1050;
+  localparam logic [APB_ADDR_W-1:0] REG_MULT_MIN = 16'h1054;
+  localparam logic [APB_ADDR_W-1:0] REG_CALIB_CTRL = 16'h1060;
+  localparam logic [APB_ADDR_W-1:0] REG_LED_THRESHOLD = 16'h1064;
+  localparam logic [APB_ADDR_W-1:0] REG_COSMIC_THRESHOLD = 16'h1068;
+  localparam logic [APB_ADDR_W-1:0] REG_COSMIC_WINDOW = 16'h106C;
+  localparam logic [APB_ADDR_W-1:0] REG_PULSER_STEP = 16'h1070;
+  localparam logic [APB_ADDR_W-1:0] REG_HIST_CTRL = 16'h1080;
   localparam logic [APB_ADDR_W-1:0] REG_SINGLE_BASE = 16'h1100;
   localparam int SINGLE_STRIDE = 'h40;
+  localparam logic [APB_ADDR_W-1:0] REG_PAIR_BASE = 16'h1200;
+  localparam int PAIR_STRIDE = 'h40;
   localparam logic [APB_ADDR_W-1:0] REG_TRIG_MAP_BASE = 16'h1400;
   localparam logic [APB_ADDR_W-1:0] REG_PRESCALE_BASE = 16'h1480;
   localparam logic [APB_ADDR_W-1:0] REG_CAL_TABLE_BASE = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] REG_GEO_COL_BASE = 16'h6000;
+  localparam logic [APB_ADDR_W-1:0] REG_GEO_ROW_BASE = 16'h6200;
+  localparam logic [APB_ADDR_W-1:0] REG_HODO_MATCH_BASE = 16'h6400;
+  localparam logic [APB_ADDR_W-1:0] REG_HODO_RANGE_BASE = 16'h6600;
 
   // Table bus entries, one per word of the table window at 0x4000
   localparam logic [TBL_INDEX_W-1:0] TBL_CAL_BASE = 12'h000;
@@ -552,11 +634,16 @@ package tct_pkg;
   localparam logic [TBL_INDEX_W-1:0] TBL_GEO_ROW_BASE = 12'h880;
   localparam logic [TBL_INDEX_W-1:0] TBL_HODO_MATCH_BASE = 12'h900;
   localparam logic [TBL_INDEX_W-1:0] TBL_HODO_RANGE_BASE = 12'h980;
+  localparam int TBL_HODO_MATCH_ENTRIES = 2 * TILES;
+  localparam int TBL_HODO_RANGE_ENTRIES = NUM_TILES;
   localparam logic [APB_ADDR_W-1:0] MON_LINK_BASE = 16'h8000;
   localparam int MON_LINK_STRIDE = 'h20;
   localparam logic [APB_ADDR_W-1:0] MON_TRIG_BASE = 16'h9000;
   localparam logic [APB_ADDR_W-1:0] MON_COMPACT_BASE = 16'h9200;
   localparam logic [APB_ADDR_W-1:0] MON_READOUT_BASE = 16'h9300;
   localparam logic [APB_ADDR_W-1:0] MON_TIMEBASE_BASE = 16'h9400;
+  localparam logic [APB_ADDR_W-1:0] MON_SOURCE_BASE = 16'h9500;
+  localparam logic [APB_ADDR_W-1:0] MON_HIST_RATE_BASE = 16'hA000;
+  localparam logic [APB_ADDR_W-1:0] MON_HIST_ENERGY_BASE = 16'hB000;
 
 endpackage

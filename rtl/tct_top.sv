@@ -36,78 +36,119 @@ module tct_top
     output logic                                     o_irq
 );
 
-  localparam int TBL_ADDR_W = 11;
-
   // Configuration
-  cfg_t                                     cfg;
-  logic                                     commit_pending;
-  frame_t                                   commit_frame;
-  logic                                     out_enable;
-  logic                                     tbl_we;
-  logic       [  TBL_ADDR_W-1:0]            tbl_addr;
-  logic       [  APB_DATA_W-1:0]            tbl_wdata;
-  logic       [  TBL_ADDR_W-1:0]            tbl_raddr;
-  logic       [  APB_DATA_W-1:0]            tbl_rdata;
-  logic                                     mon_snapshot;
-  logic                                     mon_clear;
-  logic       [  APB_ADDR_W-1:0]            mon_addr;
-  logic       [  APB_DATA_W-1:0]            mon_rdata;
+  cfg_t                                      cfg;
+  logic                                      commit_pending;
+  frame_t                                    commit_frame;
+  logic                                      out_enable;
+  logic                                      tbl_we;
+  logic        [ TBL_INDEX_W-1:0]            tbl_addr;
+  logic        [  APB_DATA_W-1:0]            tbl_wdata;
+  logic        [ TBL_INDEX_W-1:0]            tbl_raddr;
+  logic        [  APB_DATA_W-1:0]            tbl_rdata;
+  logic                                      mon_snapshot;
+  logic                                      mon_clear;
+  logic        [  APB_ADDR_W-1:0]            mon_addr;
+  logic        [  APB_DATA_W-1:0]            mon_rdata;
 
   // Time base
-  logic                                     phase;
-  frame_t                                   frame;
-  logic                                     synced;
-  frame_t                                   sync_frame;
-  logic                                     sync_mismatch;
-  logic                                     rel_valid;
-  frame_t                                   rel_frame;
-  frame_t                                   rel_next;
-  logic       [     ALIGN_W-1:0]            align_delay;
-  logic       [  APB_DATA_W-1:0]            timebase_mon_rdata;
+  logic                                      phase;
+  frame_t                                    frame;
+  logic                                      synced;
+  frame_t                                    sync_frame;
+  logic                                      sync_mismatch;
+  logic                                      rel_valid;
+  frame_t                                    rel_frame;
+  frame_t                                    rel_next;
+  frame_t                                    plan_open;
+  logic                                      realign;
+  logic        [     ALIGN_W-1:0]            align_delay;
+  logic        [  APB_DATA_W-1:0]            timebase_mon_rdata;
 
   // Released frames
-  logic                                     link_rel_valid;
-  frame_t                                   link_rel_frame;
-  energy_t    [   NUM_XTALS-1:0]            link_rel_energy;
-  energy_t    [   NUM_TILES-1:0]            link_rel_tile;
-  logic       [     NUM_AUX-1:0][RAW_W-1:0] link_rel_aux;
-  logic       [   NUM_LINKS-1:0]            link_rel_link_err;
-  logic                                     link_rel_err;
-  logic       [   NUM_LINKS-1:0]            link_locked;
-  logic       [  APB_DATA_W-1:0]            link_mon_rdata;
+  logic                                      link_rel_valid;
+  frame_t                                    link_rel_frame;
+  energy_t     [   NUM_XTALS-1:0]            link_rel_energy;
+  energy_t     [   NUM_TILES-1:0]            link_rel_tile;
+  logic        [     NUM_AUX-1:0][RAW_W-1:0] link_rel_aux;
+  logic        [   NUM_LINKS-1:0]            link_rel_link_err;
+  logic                                      link_rel_err;
+  logic        [   NUM_LINKS-1:0]            link_locked;
+  logic        [  APB_DATA_W-1:0]            link_mon_rdata;
 
   // Seeds
-  logic                                     seed_valid;
-  frame_t                                   seed_frame;
-  logic                                     seed_top;
-  logic       [  HALF_XTALS-1:0]            seed_flags;
-  seed_data_t [  HALF_XTALS-1:0]            seed_data;
-  logic                                     seed_err;
+  logic                                      seed_valid;
+  frame_t                                    seed_frame;
+  logic                                      seed_top;
+  logic        [  HALF_XTALS-1:0]            seed_flags;
+  seed_data_t  [  HALF_XTALS-1:0]            seed_data;
+  logic                                      seed_err;
 
   // Clusters
-  logic                                     cluster_valid;
-  frame_t                                   cluster_frame;
-  logic                                     cluster_top;
-  logic       [MAX_CLUSTERS-1:0]            cluster_slot_valid;
-  cluster_t   [MAX_CLUSTERS-1:0]            cluster;
-  record_t    [MAX_CLUSTERS-1:0]            cluster_rec;
-  logic                                     cluster_overflow;
-  logic                                     overflow_event;
-  logic       [  APB_DATA_W-1:0]            compact_mon_rdata;
+  logic                                      cluster_valid;
+  frame_t                                    cluster_frame;
+  logic                                      cluster_top;
+  logic        [MAX_CLUSTERS-1:0]            cluster_slot_valid;
+  cluster_t    [MAX_CLUSTERS-1:0]            cluster;
+  logic                                      cluster_overflow;
+  logic                                      overflow_event;
+  logic        [  APB_DATA_W-1:0]            compact_mon_rdata;
+
+  // Positions
+  logic                                      position_valid;
+  frame_t                                    position_frame;
+  logic                                      position_top;
+  logic        [MAX_CLUSTERS-1:0]            position_slot_valid;
+  cluster_t    [MAX_CLUSTERS-1:0]            position_cluster;
+  position_t   [MAX_CLUSTERS-1:0]            position;
+  record_t     [MAX_CLUSTERS-1:0]            position_cluster_rec;
+  record_t     [MAX_CLUSTERS-1:0]            position_rec;
+  logic        [  APB_DATA_W-1:0]            position_tbl_rdata;
+
+  // Hodoscope flags
+  logic                                      hodo_valid;
+  frame_t                                    hodo_frame;
+  logic                                      hodo_top;
+  logic        [MAX_CLUSTERS-1:0]            hodo_slot_valid;
+  cluster_t    [MAX_CLUSTERS-1:0]            hodo_cluster;
+  hodo_flags_t [MAX_CLUSTERS-1:0]            hodo_flags;
+  logic        [ HODO_LAYERS-1:0]            hodo_layer;
+  logic        [  APB_DATA_W-1:0]            hodo_tbl_rdata;
+
+  // Pairs
+  logic                                      pair_valid;
+  frame_t                                    pair_frame;
+  logic        [   NUM_PAIRS-1:0]            pair_fire;
+  record_t     [   NUM_PAIRS-1:0]            pair_rec;
+
+  // Multiplicity and calibration triggers
+  logic                                      mc_valid;
+  frame_t                                    mc_frame;
+  logic                                      mult_fire;
+  record_t                                   mult_rec;
+  calib_fire_t                               calib_fire;
+  record_t                                   calib_rec;
+
+  // Source scalers and histograms
+  logic                                      source_valid;
+  logic        [ NUM_SOURCES-1:0]            source;
+  logic                                      mon_read;
+  logic        [  APB_DATA_W-1:0]            hist_mon_rdata;
+  logic        [  APB_DATA_W-1:0]            link_tbl_rdata;
 
   // Singles
-  logic                                     single_valid;
-  frame_t                                   single_frame;
-  logic                                     single_top;
-  logic       [ NUM_SINGLES-1:0]            single_fire;
-  record_t    [ NUM_SINGLES-1:0]            single_rec;
+  logic                                      single_valid;
+  frame_t                                    single_frame;
+  logic                                      single_top;
+  logic        [ NUM_SINGLES-1:0]            single_fire;
+  record_t     [ NUM_SINGLES-1:0]            single_rec;
 
   // Trigger output and readout
-  logic                                     late_event;
-  logic       [  APB_DATA_W-1:0]            trig_mon_rdata;
-  logic                                     drop_event;
-  logic                                     trunc_event;
-  logic       [  APB_DATA_W-1:0]            readout_mon_rdata;
+  logic                                      late_event;
+  logic        [  APB_DATA_W-1:0]            trig_mon_rdata;
+  logic                                      drop_event;
+  logic                                      trunc_event;
+  logic        [  APB_DATA_W-1:0]            readout_mon_rdata;
 
   tct_timebase u_timebase (
       .i_clk           (i_clk),
@@ -128,6 +169,8 @@ module tct_top
       .o_rel_valid     (rel_valid),
       .o_rel_frame     (rel_frame),
       .o_rel_next      (rel_next),
+      .o_plan_open     (plan_open),
+      .o_realign       (realign),
       .o_align_delay   (align_delay),
       .o_mon_rdata     (timebase_mon_rdata)
   );
@@ -143,6 +186,8 @@ module tct_top
       .i_rel_valid     (rel_valid),
       .i_rel_frame     (rel_frame),
       .i_rel_next      (rel_next),
+      .i_plan_open     (plan_open),
+      .i_realign       (realign),
       .i_cfg           (cfg),
       .i_commit_pending(commit_pending),
       .i_commit_frame  (commit_frame),
@@ -150,7 +195,7 @@ module tct_top
       .i_tbl_addr      (tbl_addr),
       .i_tbl_wdata     (tbl_wdata),
       .i_tbl_raddr     (tbl_raddr),
-      .o_tbl_rdata     (tbl_rdata),
+      .o_tbl_rdata     (link_tbl_rdata),
       .i_mon_snapshot  (mon_snapshot),
       .i_mon_clear     (mon_clear),
       .i_mon_addr      (mon_addr),
@@ -206,15 +251,7 @@ module tct_top
       .o_overflow_event(overflow_event)
   );
 
-  // Form the cluster records
-  always_comb begin
-    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-      cluster_rec[slot] = cluster_record(cluster[slot]);
-    end
-  end
-
-  // The hodoscope unit is not built, so every cluster has its flags clear
-  tct_single u_single (
+  tct_position u_position (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_valid         (cluster_valid),
@@ -222,7 +259,67 @@ module tct_top
       .i_top           (cluster_top),
       .i_cluster_valid (cluster_slot_valid),
       .i_cluster       (cluster),
-      .i_hodo          ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_tbl_we        (tbl_we),
+      .i_tbl_addr      (tbl_addr),
+      .i_tbl_wdata     (tbl_wdata),
+      .i_tbl_raddr     (tbl_raddr),
+      .o_tbl_rdata     (position_tbl_rdata),
+      .o_valid         (position_valid),
+      .o_frame         (position_frame),
+      .o_top           (position_top),
+      .o_cluster_valid (position_slot_valid),
+      .o_cluster       (position_cluster),
+      .o_position      (position)
+  );
+
+  // Form the cluster and position records
+  always_comb begin
+    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+      position_cluster_rec[slot] = cluster_record(position_cluster[slot]);
+      position_rec[slot] = position_record(position[slot]);
+    end
+  end
+
+  tct_hodo u_hodo (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rel_valid     (link_rel_valid),
+      .i_rel_frame     (link_rel_frame),
+      .i_rel_tile      (link_rel_tile),
+      .i_valid         (cluster_valid),
+      .i_frame         (cluster_frame),
+      .i_top           (cluster_top),
+      .i_cluster_valid (cluster_slot_valid),
+      .i_cluster       (cluster),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_tbl_we        (tbl_we),
+      .i_tbl_addr      (tbl_addr),
+      .i_tbl_wdata     (tbl_wdata),
+      .i_tbl_raddr     (tbl_raddr),
+      .o_tbl_rdata     (hodo_tbl_rdata),
+      .o_valid         (hodo_valid),
+      .o_frame         (hodo_frame),
+      .o_top           (hodo_top),
+      .o_cluster_valid (hodo_slot_valid),
+      .o_cluster       (hodo_cluster),
+      .o_flags         (hodo_flags),
+      .o_layer         (hodo_layer)
+  );
+
+  tct_single u_single (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (hodo_valid),
+      .i_frame         (hodo_frame),
+      .i_top           (hodo_top),
+      .i_cluster_valid (hodo_slot_valid),
+      .i_cluster       (hodo_cluster),
+      .i_hodo          (hodo_flags),
       .i_cfg           (cfg),
       .i_commit_pending(commit_pending),
       .i_commit_frame  (commit_frame),
@@ -231,6 +328,64 @@ module tct_top
       .o_top           (single_top),
       .o_fire          (single_fire),
       .o_record        (single_rec)
+  );
+
+  tct_pair u_pair (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (position_valid),
+      .i_frame         (position_frame),
+      .i_top           (position_top),
+      .i_cluster_valid (position_slot_valid),
+      .i_cluster       (position_cluster),
+      .i_position      (position),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .o_valid         (pair_valid),
+      .o_frame         (pair_frame),
+      .o_fire          (pair_fire),
+      .o_record        (pair_rec)
+  );
+
+  tct_mult_calib u_mult_calib (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rel_valid     (link_rel_valid),
+      .i_rel_frame     (link_rel_frame),
+      .i_rel_aux       (link_rel_aux),
+      .i_rel_err       (link_rel_err),
+      .i_valid         (hodo_valid),
+      .i_frame         (hodo_frame),
+      .i_top           (hodo_top),
+      .i_cluster_valid (hodo_slot_valid),
+      .i_cluster       (hodo_cluster),
+      .i_layer         (hodo_layer),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .o_valid         (mc_valid),
+      .o_frame         (mc_frame),
+      .o_mult_fire     (mult_fire),
+      .o_mult_rec      (mult_rec),
+      .o_calib_fire    (calib_fire),
+      .o_calib_rec     (calib_rec)
+  );
+
+  tct_hist u_hist (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (cluster_valid),
+      .i_frame         (cluster_frame),
+      .i_cluster_valid (cluster_slot_valid),
+      .i_cluster       (cluster),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_mon_clear     (mon_clear),
+      .i_mon_read      (mon_read),
+      .i_mon_addr      (mon_addr),
+      .o_mon_rdata     (hist_mon_rdata)
   );
 
   tct_trig_out u_trig_out (
@@ -247,6 +402,13 @@ module tct_top
       .i_single_frame  (single_frame),
       .i_single_top    (single_top),
       .i_single_fire   (single_fire),
+      .i_pair_valid    (pair_valid),
+      .i_pair_frame    (pair_frame),
+      .i_pair_fire     (pair_fire),
+      .i_mc_valid      (mc_valid),
+      .i_mc_frame      (mc_frame),
+      .i_mult_fire     (mult_fire),
+      .i_calib_fire    (calib_fire),
       .i_cfg           (cfg),
       .i_commit_pending(commit_pending),
       .i_commit_frame  (commit_frame),
@@ -259,6 +421,8 @@ module tct_top
       .o_trig_frame    (o_trig_frame),
       .o_trig_late     (o_trig_late),
       .o_late_event    (late_event),
+      .o_source_valid  (source_valid),
+      .o_source        (source),
       .o_mon_rdata     (trig_mon_rdata)
   );
 
@@ -270,16 +434,27 @@ module tct_top
       .i_rel_valid        (rel_valid),
       .i_rel_frame        (rel_frame),
       .i_synced           (synced),
-      .i_cluster_valid    (cluster_valid),
-      .i_cluster_frame    (cluster_frame),
-      .i_cluster_top      (cluster_top),
-      .i_cluster_rec_valid(cluster_slot_valid),
-      .i_cluster_rec      (cluster_rec),
+      .i_cluster_valid    (position_valid),
+      .i_cluster_frame    (position_frame),
+      .i_cluster_top      (position_top),
+      .i_cluster_rec_valid(position_slot_valid),
+      .i_cluster_rec      (position_cluster_rec),
+      .i_position_rec     (position_rec),
       .i_single_valid     (single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (single_top),
       .i_single_fire      (single_fire),
       .i_single_rec       (single_rec),
+      .i_pair_valid       (pair_valid),
+      .i_pair_frame       (pair_frame),
+      .i_pair_fire        (pair_fire),
+      .i_pair_rec         (pair_rec),
+      .i_mc_valid         (mc_valid),
+      .i_mc_frame         (mc_frame),
+      .i_mult_fire        (mult_fire),
+      .i_mult_rec         (mult_rec),
+      .i_calib_fire       (calib_fire),
+      .i_calib_rec        (calib_rec),
       .i_l1a_valid        (i_l1a_valid),
       .i_l1a_frame        (i_l1a_frame),
       .i_axis_tready      (i_axis_tready),
@@ -300,7 +475,10 @@ module tct_top
 
   // Merge the counter reads, which are 0 outside each unit's own addresses
   assign mon_rdata = timebase_mon_rdata | link_mon_rdata | compact_mon_rdata | trig_mon_rdata
-      | readout_mon_rdata;
+      | readout_mon_rdata | hist_mon_rdata;
+
+  // Merge the table reads in the same way
+  assign tbl_rdata = link_tbl_rdata | position_tbl_rdata | hodo_tbl_rdata;
 
   tct_csr u_csr (
       .i_clk           (i_clk),
@@ -332,6 +510,8 @@ module tct_top
       .i_evt_late      (late_event),
       .i_evt_l1a_drop  (drop_event),
       .i_evt_trunc     (trunc_event),
+      .i_src_valid     (source_valid),
+      .i_src           (source),
       .o_cfg           (cfg),
       .o_commit_pending(commit_pending),
       .o_commit_frame  (commit_frame),
@@ -342,12 +522,13 @@ module tct_top
       .o_tbl_raddr     (tbl_raddr),
       .o_mon_snapshot  (mon_snapshot),
       .o_mon_clear     (mon_clear),
-      .o_mon_addr      (mon_addr)
+      .o_mon_addr      (mon_addr),
+      .o_mon_read      (mon_read)
   );
 
-  // Outputs that only units of a later release read
+  // Outputs that no unit reads
   logic unused_outputs;
-  assign unused_outputs = ^{link_rel_tile, link_rel_aux, link_rel_link_err, cluster_overflow};
+  assign unused_outputs = ^{link_rel_link_err, cluster_overflow};
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

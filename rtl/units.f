@@ -1,4 +1,5 @@
 tct_pkg.sv
+tct_position_rom_pkg.sv
 tct_readout_pkg.sv
 tct_ram_1p.sv
 tct_ram_1r1w.sv
@@ -6,13 +7,31 @@ tct_fifo.sv
 tct_calib.sv
 tct_compact.sv
 tct_compact_merge.sv
+tct_csr_shadow.sv
+tct_csr_sources.sv
 tct_csr.sv
+tct_hist_bank.sv
+tct_hist.sv
+tct_hodo.sv
+tct_link_buffer.sv
 tct_link_checker.sv
 tct_link_counters.sv
 tct_link_lane.sv
 tct_link_reader.sv
 tct_link_rx.sv
+tct_link_status.sv
+tct_link_table.sv
+tct_mult_calib.sv
+tct_pair.sv
+tct_pair_edist.sv
+tct_pair_judge.sv
 tct_pde_table.sv
+tct_position.sv
+tct_position_cordic.sv
+tct_position_delay.sv
+tct_position_geometry.sv
+tct_position_lane.sv
+tct_position_recip.sv
 tct_readout.sv
 tct_readout_gather.sv
 tct_readout_mask.sv

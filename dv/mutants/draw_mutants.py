@@ -33,6 +33,11 @@ UNITS = {
     "trig_out": ["tct_trig_out*.sv"],
     "readout": ["tct_readout*.sv"],
     "csr": ["tct_csr*.sv"],
+    "position": ["tct_position*.sv"],
+    "pair": ["tct_pair*.sv"],
+    "hodo": ["tct_hodo*.sv"],
+    "mult_calib": ["tct_mult_calib*.sv"],
+    "hist": ["tct_hist*.sv"],
 }
 
 # Operators, tried in this order on a line
@@ -132,12 +137,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="thame")
+    parser.add_argument("--unit", choices=sorted(UNITS), help="draw from this unit's files only")
     args = parser.parse_args()
 
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
 
-    pool = [row for row in candidates() if (row["file"], str(row["line"])) not in taken]
+    pool = [row for row in candidates() if (row["file"], str(row["line"])) not in taken
+            and args.unit in (None, row["unit"])]
     by_key = {f'{row["file"]}:{row["line"]}': row for row in pool}
     order = shuffled(sorted(by_key), args.seed)
     print(f"draw: {len(pool)} candidate lines in {len(unit_files())} files")

@@ -31,6 +31,7 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	test -n "$$seed" || { echo "test top-$*: params.txt gives no SEED"; exit 1; }; \
 	echo "test top-$*: simulating with seed $$seed"; \
 	cd $(call top_dir,$*) && \
-	$(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log \
-	  || true
+	status=0; \
+	{ $(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log || status=$$?; }; \
+	echo "simulator exit status $$status" | tee -a sim.log
 	@$(call judge_run,top-$*,$(call top_dir,$*)/sim.log)

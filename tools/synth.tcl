@@ -155,6 +155,7 @@ foreach pin $endpoints {
   set unit [unit_of $name]
   if {![dict exists $figures $unit,slack] || $slack < [dict get $figures $unit,slack]} {
     dict set figures $unit,slack $slack
+    dict set figures $unit,pin $pin
   }
   regsub {\$[^/]*/[A-Za-z_]+$} $name {} signal
   regsub -all {\[[0-9]+\]} $signal {[*]} group
@@ -200,21 +201,38 @@ set worst_slack [worst_slack -max]
 puts $channel [format "%-12s %10d %12.1f %9d %7d %10.1f" total $total_cells $total_area $total_flops $total_macros $worst_slack]
 close $channel
 
-# Report the ten worst register groups, one path each
-set ranked [lsort -real -index 1 [lmap {group entry} $groups {list $group [lindex $entry 0] [lindex $entry 1]}]]
-set channel [open $out_dir/worst_paths.rpt w]
-puts $channel [format "%10s  %s" slack_ps "start -> end"]
-set rank 0
-foreach entry [lrange $ranked 0 9] {
-  lassign $entry group slack pin
-  incr rank
-  report_checks -to $pin > $out_dir/path_$rank.rpt
-  set path_channel [open $out_dir/path_$rank.rpt r]
+# Write one path to its own report and return its start point
+proc report_path {pin file} {
+  report_checks -to $pin > $file
+  set path_channel [open $file r]
   set path_text [read $path_channel]
   close $path_channel
   set start_point unknown
   regexp {Startpoint ([^,[:space:]]+)} $path_text match start_point
-  puts $channel [format "%10.1f  %s -> %s" $slack $start_point [get_full_name $pin]]
+  return $start_point
+}
+
+# Report the worst path of each unit, then the twenty worst register groups
+set ranked [lsort -real -index 1 [lmap {group entry} $groups {list $group [lindex $entry 0] [lindex $entry 1]}]]
+set channel [open $out_dir/worst_paths.rpt w]
+puts $channel [format "%-12s %10s  %s" unit slack_ps "start -> end"]
+foreach unit $units {
+  if {![dict exists $figures $unit,pin]} {
+    continue
+  }
+  set pin [dict get $figures $unit,pin]
+  set start_point [report_path $pin $out_dir/unit_$unit.rpt]
+  puts $channel [format "%-12s %10.1f  %s -> %s" $unit [dict get $figures $unit,slack] $start_point \
+    [get_full_name $pin]]
+}
+puts $channel ""
+puts $channel [format "%-12s %10s  %s" rank slack_ps "start -> end"]
+set rank 0
+foreach entry [lrange $ranked 0 19] {
+  lassign $entry group slack pin
+  incr rank
+  set start_point [report_path $pin $out_dir/path_$rank.rpt]
+  puts $channel [format "%-12d %10.1f  %s -> %s" $rank $slack $start_point [get_full_name $pin]]
 }
 close $channel
 
@@ -234,8 +252,20 @@ if {$estimate_slack eq "none"} {
   puts stderr "synth: no timed path in the estimate report"
   exit 1
 }
+# Judge both figures, because every path must meet the clock before repair as well as after it
+set missed 0
+if {$worst_slack < 0} {
+  puts stderr "synth: the clock is missed by [format %.1f [expr {-$worst_slack}]] ps before repair"
+  set missed 1
+} else {
+  progress "clock met with [format %.1f $worst_slack] ps to spare before repair"
+}
 if {$estimate_slack < 0} {
   puts stderr "synth: the clock is missed by [expr {-$estimate_slack}] ps by the estimate of the layout"
+  set missed 1
+} else {
+  progress "clock met with $estimate_slack ps to spare by the estimate of the layout"
+}
+if {$missed} {
   exit 1
 }
-progress "clock met with $estimate_slack ps to spare by the estimate of the layout"

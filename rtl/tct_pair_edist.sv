@@ -28,6 +28,8 @@ module tct_pair_edist
   localparam int FACTOR_CHUNKS = FACTOR_SQ_W / CHUNK_W;
   localparam int SQUARE_CHUNKS = (SQUARE_W + CHUNK_W - 1) / CHUNK_W;
   localparam int PART_W = 2 * CHUNK_W;
+  localparam int EVEN_PARTS = (SQUARE_CHUNKS + 1) / 2;
+  localparam int ODD_PARTS = SQUARE_CHUNKS / 2;
   localparam int LHS_W = FACTOR_SQ_W + SQUARE_W;
   localparam int RHS_SHIFT = 2 * (EDIST_F_FRAC + GEO_FRAC);
   localparam int RHS_W = 2 * MARGIN_W + RHS_SHIFT;
@@ -153,15 +155,25 @@ module tct_pair_edist
         for (int set = 0; set < 2; set++) begin
           logic [LHS_W-1:0] lhs;
           logic [RHS_W-1:0] rhs;
-          lhs = '0;
+          logic [FACTOR_CHUNKS-1:0][EVEN_PARTS*PART_W-1:0] even;
+          logic [FACTOR_CHUNKS-1:0][ODD_PARTS*PART_W-1:0] odd;
+          // Join the products of even and of odd square chunks, which do not overlap, so the
+          // compare adds four terms instead of ten
           for (int f = 0; f < FACTOR_CHUNKS; f++) begin
             for (int s = 0; s < SQUARE_CHUNKS; s++) begin
-              lhs += LHS_W'(s3_lhs_part_r[lane][inst][set][f][s]) << (CHUNK_W * (f + s));
+              if (s % 2 == 0) begin
+                even[f][(s/2)*PART_W+:PART_W] = s3_lhs_part_r[lane][inst][set][f][s];
+              end else begin
+                odd[f][(s/2)*PART_W+:PART_W] = s3_lhs_part_r[lane][inst][set][f][s];
+              end
             end
           end
-          rhs = (RHS_W'(s3_rhs_part_r[lane][inst][set][0])
-                 + (RHS_W'(s3_rhs_part_r[lane][inst][set][1]) << (CHUNK_W + 1))
-                 + (RHS_W'(s3_rhs_part_r[lane][inst][set][2]) << (2 * CHUNK_W))) << RHS_SHIFT;
+          lhs = '0;
+          for (int f = 0; f < FACTOR_CHUNKS; f++) begin
+            lhs += (LHS_W'(even[f]) << (CHUNK_W * f)) + (LHS_W'(odd[f]) << (CHUNK_W * (f + 1)));
+          end
+          rhs = (RHS_W'({s3_rhs_part_r[lane][inst][set][2], s3_rhs_part_r[lane][inst][set][0]})
+                 + (RHS_W'(s3_rhs_part_r[lane][inst][set][1]) << (CHUNK_W + 1))) << RHS_SHIFT;
           pass[set] = !s3_above_r[lane][inst][set] || (lhs >= LHS_W'(rhs));
         end
         o_pass[lane][inst][0] <= s3_use_pending_r ? pass[1] : pass[0];

@@ -100,7 +100,7 @@ module tct_position
 
 `ifndef SYNTHESIS
   // Stage of the lanes that rounds the centroid
-  localparam int CENTROID_STAGE = 9;
+  localparam int CENTROID_STAGE = 10;
 
   default clocking @(posedge i_clk);
   endclocking

@@ -24,16 +24,20 @@ module tct_position_lane
   localparam int CENTROID_SHIFT = GEO_FRAC + GUARD + RECIP_W - XY_FRAC;
   localparam int CENTROID_FULL_W = QUOTIENT_W + RECIP_W;
   localparam int CENTROID_PART_W = QUOTIENT_W + DIGIT_W;
-  localparam int GAIN_SPLIT = ROTATION_GAIN_W / 2;
+  localparam int GAIN_DIGIT_W = 5;
+  localparam int GAIN_DIGITS = (ROTATION_GAIN_W + GAIN_DIGIT_W - 1) / GAIN_DIGIT_W;
+  localparam int GAIN_PART_W = RECIP_W + GAIN_DIGIT_W;
   localparam int GAIN_PRODUCT_W = RECIP_W + ROTATION_GAIN_W;
+  localparam int RADIUS_DIGIT_W = 6;
+  localparam int RADIUS_DIGITS = (RECIP_W + RADIUS_DIGIT_W - 1) / RADIUS_DIGIT_W;
   localparam int RADIUS_FULL_W = CORDIC_MAG_W + RECIP_W;
-  localparam int RADIUS_PART_W = CORDIC_MAG_W + DIGIT_W;
+  localparam int RADIUS_PART_W = CORDIC_MAG_W + RADIUS_DIGIT_W;
   localparam int RADIUS_SHIFT_W = 7;
   localparam int RADIUS_BASE_SHIFT = RECIP_W + (CORDIC_W - 3) - (XY_FRAC - GEO_FRAC);
-  localparam int GAIN_STAGES = 14;
+  localparam int GAIN_STAGES = 12;
   localparam int SHIFT_STAGES = 20;
   localparam int SUM_STAGES = 22;
-  localparam int CENTROID_STAGES = 16;
+  localparam int CENTROID_STAGES = 15;
 
   typedef logic signed [LINE_PART_W-1:0] line_part_t;
   typedef logic signed [SXY_W-1:0] sxy_t;
@@ -65,18 +69,22 @@ module tct_position_lane
   quotient_t s6_qy_r;
   quotient_t s7_qx_r;
   quotient_t s7_qy_r;
-  centroid_part_t s8_x_part_r[RECIP_DIGITS];
-  centroid_part_t s8_y_part_r[RECIP_DIGITS];
-  logic [GAIN_PRODUCT_W-1:0] s8_gain_high_r;
-  logic [GAIN_PRODUCT_W-1:0] s8_gain_low_r;
-  xy_t s9_x_r;
-  xy_t s9_y_r;
-  logic [RECIP_W-1:0] s9_gain_r;
-  logic [RADIUS_PART_W-1:0] s24_radius_part_r[RECIP_DIGITS];
+  quotient_t s8_qx_r;
+  quotient_t s8_qy_r;
+  logic [RECIP_W-1:0] s8_recip_r;
+  centroid_part_t s9_x_part_r[RECIP_DIGITS];
+  centroid_part_t s9_y_part_r[RECIP_DIGITS];
+  logic [GAIN_PART_W-1:0] s9_gain_part_r[GAIN_DIGITS];
+  logic [GAIN_PRODUCT_W-1:0] s10_gain_pair_r[2];
+  xy_t s10_x_r;
+  xy_t s10_y_r;
+  logic [RECIP_W-1:0] s11_gain_r;
+  logic [RADIUS_PART_W-1:0] s24_radius_part_r[RADIUS_DIGITS];
   logic [RADIUS_FULL_W-1:0] s25_radius_r;
 
   logic [RECIP_DIGITS*DIGIT_W-1:0] recip_digits;
-  logic [RECIP_DIGITS*DIGIT_W-1:0] gain_digits;
+  logic [GAIN_DIGITS*GAIN_DIGIT_W-1:0] rotation_digits;
+  logic [RADIUS_DIGITS*RADIUS_DIGIT_W-1:0] gain_digits;
   sxy_t s3_sx_nxt;
   sxy_t s3_sy_nxt;
   logic signed [CENTROID_FULL_W-1:0] x_full;
@@ -190,39 +198,57 @@ module tct_position_lane
     s7_qy_r <= s6_qy_r;
   end
 
-  // Stage 8, form the partial products of the centroid and of the gain
-  assign recip_digits = (RECIP_DIGITS * DIGIT_W)'(recip);
+  // Stage 8, register the reciprocal, which fans out to every product below
+  always_ff @(posedge i_clk) begin
+    s8_recip_r <= recip;
+    s8_qx_r    <= s7_qx_r;
+    s8_qy_r    <= s7_qy_r;
+  end
+
+  // Stage 9, form the partial products of the centroid and of the gain
+  assign recip_digits = (RECIP_DIGITS * DIGIT_W)'(s8_recip_r);
+  assign rotation_digits = (GAIN_DIGITS * GAIN_DIGIT_W)'(ROTATION_GAIN);
 
   always_ff @(posedge i_clk) begin
     for (int digit = 0; digit < RECIP_DIGITS; digit++) begin
-      s8_x_part_r[digit] <= s7_qx_r * $signed({1'b0, recip_digits[digit*DIGIT_W+:DIGIT_W]});
-      s8_y_part_r[digit] <= s7_qy_r * $signed({1'b0, recip_digits[digit*DIGIT_W+:DIGIT_W]});
+      s9_x_part_r[digit] <= s8_qx_r * $signed({1'b0, recip_digits[digit*DIGIT_W+:DIGIT_W]});
+      s9_y_part_r[digit] <= s8_qy_r * $signed({1'b0, recip_digits[digit*DIGIT_W+:DIGIT_W]});
     end
-    s8_gain_high_r <= GAIN_PRODUCT_W'(recip)
-        * GAIN_PRODUCT_W'(ROTATION_GAIN[ROTATION_GAIN_W-1:GAIN_SPLIT]);
-    s8_gain_low_r <= GAIN_PRODUCT_W'(recip) * GAIN_PRODUCT_W'(ROTATION_GAIN[GAIN_SPLIT-1:0]);
+    for (int digit = 0; digit < GAIN_DIGITS; digit++) begin
+      s9_gain_part_r[digit] <= GAIN_PART_W'(s8_recip_r)
+          * GAIN_PART_W'(rotation_digits[digit*GAIN_DIGIT_W+:GAIN_DIGIT_W]);
+    end
   end
 
-  // Stage 9, add the partial products and round the centroid
+  // Stage 10, add the partial products and round the centroid, and add the gain parts in pairs
   always_comb begin
     x_full = CENTROID_FULL_W'(1 << (CENTROID_SHIFT - 1));
     y_full = CENTROID_FULL_W'(1 << (CENTROID_SHIFT - 1));
     for (int digit = 0; digit < RECIP_DIGITS; digit++) begin
-      x_full = x_full + (CENTROID_FULL_W'(s8_x_part_r[digit]) <<< (digit * DIGIT_W));
-      y_full = y_full + (CENTROID_FULL_W'(s8_y_part_r[digit]) <<< (digit * DIGIT_W));
+      x_full = x_full + (CENTROID_FULL_W'(s9_x_part_r[digit]) <<< (digit * DIGIT_W));
+      y_full = y_full + (CENTROID_FULL_W'(s9_y_part_r[digit]) <<< (digit * DIGIT_W));
     end
   end
 
   assign x_rounded = x_full >>> CENTROID_SHIFT;
   assign y_rounded = y_full >>> CENTROID_SHIFT;
-  assign gain_full = (s8_gain_high_r << GAIN_SPLIT) + s8_gain_low_r;
 
   // A valid cluster's centroid is a weighted mean of table positions and the reciprocal never
   // exceeds 1/E, so the rounded value always fits the field and needs no clamp.
   always_ff @(posedge i_clk) begin
-    s9_x_r    <= xy_t'(x_rounded);
-    s9_y_r    <= xy_t'(y_rounded);
-    s9_gain_r <= RECIP_W'(gain_full >> ROTATION_GAIN_FRAC);
+    s10_x_r <= xy_t'(x_rounded);
+    s10_y_r <= xy_t'(y_rounded);
+    for (int pair = 0; pair < 2; pair++) begin
+      s10_gain_pair_r[pair] <= (GAIN_PRODUCT_W'(s9_gain_part_r[2*pair]) << (2 * pair * GAIN_DIGIT_W))
+          + (GAIN_PRODUCT_W'(s9_gain_part_r[2*pair+1]) << ((2 * pair + 1) * GAIN_DIGIT_W));
+    end
+  end
+
+  // Stage 11, finish the gain
+  assign gain_full = s10_gain_pair_r[0] + s10_gain_pair_r[1];
+
+  always_ff @(posedge i_clk) begin
+    s11_gain_r <= RECIP_W'(gain_full >> ROTATION_GAIN_FRAC);
   end
 
   // Hold the early results until the rotation ends
@@ -231,7 +257,7 @@ module tct_position_lane
       .STAGES(GAIN_STAGES)
   ) u_gain_delay (
       .i_clk (i_clk),
-      .i_data(s9_gain_r),
+      .i_data(s11_gain_r),
       .o_data(gain_delayed)
   );
 
@@ -258,7 +284,7 @@ module tct_position_lane
       .STAGES(CENTROID_STAGES)
   ) u_centroid_delay (
       .i_clk (i_clk),
-      .i_data({s9_x_r, s9_y_r}),
+      .i_data({s10_x_r, s10_y_r}),
       .o_data({x_delayed, y_delayed})
   );
 
@@ -272,20 +298,21 @@ module tct_position_lane
   );
 
   // Stage 24, form the partial products of the radius
-  assign gain_digits = (RECIP_DIGITS * DIGIT_W)'(gain_delayed);
+  assign gain_digits = (RADIUS_DIGITS * RADIUS_DIGIT_W)'(gain_delayed);
 
   always_ff @(posedge i_clk) begin
-    for (int digit = 0; digit < RECIP_DIGITS; digit++) begin
+    for (int digit = 0; digit < RADIUS_DIGITS; digit++) begin
       s24_radius_part_r[digit] <= RADIUS_PART_W'(magnitude)
-          * RADIUS_PART_W'(gain_digits[digit*DIGIT_W+:DIGIT_W]);
+          * RADIUS_PART_W'(gain_digits[digit*RADIUS_DIGIT_W+:RADIUS_DIGIT_W]);
     end
   end
 
   // Stage 25, add them
   always_comb begin
     radius_full = '0;
-    for (int digit = 0; digit < RECIP_DIGITS; digit++) begin
-      radius_full = radius_full + (RADIUS_FULL_W'(s24_radius_part_r[digit]) << (digit * DIGIT_W));
+    for (int digit = 0; digit < RADIUS_DIGITS; digit++) begin
+      radius_full = radius_full
+          + (RADIUS_FULL_W'(s24_radius_part_r[digit]) << (digit * RADIUS_DIGIT_W));
     end
   end
 

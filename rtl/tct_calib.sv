@@ -141,11 +141,14 @@ module tct_calib
   a_energy_nonzero :
   assert property (!$isunknown({negative_r, saturated_r, rounded}) |=> energy_r != '0);
 
-  // Below saturation the quotient fits the energy field
+  // Below saturation the quotient fits the energy field. The check runs from the quotient of the
+  // cycle before, so that registers holding a random start state are never compared with each other.
   a_quotient_fits :
   assert property (!$isunknown(
-      {negative_r, saturated_r}
-  ) && !negative_r && !saturated_r |-> quotient_low_r != ENERGY_MAX);
+      quotient
+  ) && (quotient >= 0) && (quotient < $signed(
+      QUOTIENT_W'(ENERGY_MAX)
+  )) |=> !negative_r && !saturated_r && (quotient_low_r != ENERGY_MAX));
 `endif
 
 endmodule

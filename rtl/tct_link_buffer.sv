@@ -11,25 +11,22 @@ module tct_link_buffer
     localparam int PTR_W = ADDR_W + 1,
     localparam int BANKS = (DEPTH < 8) ? DEPTH : 8,
     localparam int BANK_W = $clog2(BANKS),
-    localparam int DATA_SLOTS = BANKS * ((READS + BANKS - 1) / BANKS),
-    localparam int TAG_SLOTS = BANKS * ((2 * READS + BANKS - 1) / BANKS)
+    localparam int TAG_SLOTS = 2 * READS
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_write,
-    input  logic [     TAG_W-1:0]            i_write_tag,
-    input  logic [     WIDTH-1:0]            i_write_data,
-    input  logic                             i_second,
-    output logic [DATA_SLOTS-1:0]            o_data_valid,
-    output logic [DATA_SLOTS-1:0][TAG_W-1:0] o_data_tag,
-    output logic [DATA_SLOTS-1:0][WIDTH-1:0] o_data,
-    output logic [ TAG_SLOTS-1:0]            o_tag_valid,
-    output logic [ TAG_SLOTS-1:0][TAG_W-1:0] o_tag,
-    input  logic [     PTR_W-1:0]            i_advance,
-    input  logic                             i_flush,
-    output logic [     PTR_W-1:0]            o_flushed,
-    output logic [     PTR_W-1:0]            o_count,
-    output logic [     TAG_W-1:0]            o_head_tag
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_write,
+    input  logic [    TAG_W-1:0]            i_write_tag,
+    input  logic [    WIDTH-1:0]            i_write_data,
+    input  logic                            i_second,
+    output logic [    READS-1:0][WIDTH-1:0] o_data,
+    output logic [TAG_SLOTS-1:0]            o_tag_valid,
+    output logic [TAG_SLOTS-1:0][TAG_W-1:0] o_tag,
+    input  logic [    PTR_W-1:0]            i_advance,
+    input  logic                            i_flush,
+    output logic [    PTR_W-1:0]            o_flushed,
+    output logic [    PTR_W-1:0]            o_count,
+    output logic [    TAG_W-1:0]            o_head_tag
 );
 
   // Entries are interleaved over the banks by address, so any run of BANKS consecutive entries
@@ -45,6 +42,8 @@ module tct_link_buffer
   logic [    PTR_W-1:0]                       head_nxt;
   logic [    PTR_W-1:0]                       advanced;
   logic [    PTR_W-1:0]                       count;
+  logic [    PTR_W-1:0]                       count_r;
+  logic [    PTR_W-1:0]                       count_nxt;
   logic [    PTR_W-1:0]                       data_base;
 
   // Offset from the base of the entry that a bank gives in a lap of the read
@@ -63,7 +62,9 @@ module tct_link_buffer
     return BANK_ROW_W'({1'b0, address} >> BANK_W);
   endfunction
 
-  assign count = write_ptr_r - head_r;
+  // Keep the occupancy in a register of its own, because the reads compare every offset with it
+  assign count = count_r;
+  assign count_nxt = i_flush ? '0 : count_r + PTR_W'(i_write) - i_advance;
 
   // Write at the tail
   assign write_ptr_nxt = write_ptr_r + PTR_W'(i_write);
@@ -81,20 +82,18 @@ module tct_link_buffer
       int offset;
       offset = slot_offset(head_r[BANK_W-1:0], slot);
       o_tag[slot] = tag_r[slot_row(head_r, PTR_W'(offset))][slot%BANKS];
-      o_tag_valid[slot] = (offset < 2 * READS) && (offset < int'(count));
+      o_tag_valid[slot] = offset < int'(count);
     end
   end
 
-  // Read one half of the entries, the first from the head and the second after it
+  // Read one half of the entries, the first from the head and the second after it. READS is a
+  // multiple of BANKS, so data slot k of a half holds the entry of tag slot k of that half.
   assign data_base = head_r + (i_second ? PTR_W'(READS) : '0);
 
   always_comb begin
-    for (int slot = 0; slot < DATA_SLOTS; slot++) begin
-      int offset;
-      offset = slot_offset(data_base[BANK_W-1:0], slot);
-      o_data[slot] = data_r[slot_row(data_base, PTR_W'(offset))][slot%BANKS];
-      o_data_tag[slot] = tag_r[slot_row(data_base, PTR_W'(offset))][slot%BANKS];
-      o_data_valid[slot] = (offset < READS) && (offset + (i_second ? READS : 0) < int'(count));
+    for (int slot = 0; slot < READS; slot++) begin
+      o_data[slot] =
+          data_r[slot_row(data_base, PTR_W'(slot_offset(data_base[BANK_W-1:0], slot)))][slot%BANKS];
     end
   end
 
@@ -106,9 +105,11 @@ module tct_link_buffer
     if (!i_rst_n) begin
       write_ptr_r <= '0;
       head_r <= '0;
+      count_r <= '0;
     end else begin
       write_ptr_r <= write_ptr_nxt;
       head_r <= head_nxt;
+      count_r <= count_nxt;
     end
   end
 
@@ -126,11 +127,18 @@ module tct_link_buffer
   a_count_bound :
   assert property (count <= PTR_W'(DEPTH));
 
+  // The occupancy register follows the pointers
+  a_count_pointers :
+  assert property (count_r == write_ptr_r - head_r);
+
   a_write_room :
   assert property (i_write |-> count < PTR_W'(DEPTH));
 
   a_advance_held :
   assert property (i_advance <= count);
+
+  a_reads_banked :
+  assert property (READS % BANKS == 0);
 
   a_controls_known :
   assert property (!$isunknown({i_write, i_second, i_advance, i_flush}));

@@ -41,6 +41,7 @@ module tct_link_checker
   logic      [         LFRAME_W-1:0] step;
   frame_t                            extended;
   frame_t                            ahead;
+  frame_t                            current_ahead;
   frame_t                            commit_gap;
   logic                              duplicate;
   logic                              lost;
@@ -99,7 +100,8 @@ module tct_link_checker
   assign duplicate = step[LFRAME_W-1] || ((step == '0) && current_last_r);
 
   // Place the frame against the release pointer at the buffer write
-  assign ahead = extended - i_write_open;
+  assign current_ahead = current_r - i_write_open;
+  assign ahead = current_ahead + FRAME_W'($signed(step));
   assign lost = $signed(ahead) < -$signed(FRAME_W'(LINK_LOST_LIMIT));
   assign far = $signed(ahead) >= $signed(FRAME_W'(LINK_FAR_LIMIT));
   assign sync_expected = record.value == current_r + FRAME_W'(1);
@@ -215,7 +217,7 @@ module tct_link_checker
 
   assign full = held_r >= HELD_W'(LINK_BUF_DEPTH);
 
-  // Classify in the order of the specification
+  // Classify, the first check that applies decides
   always_comb begin
     check_events = '0;
     store = 1'b0;

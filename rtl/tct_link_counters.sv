@@ -23,6 +23,7 @@ module tct_link_counters
   logic [NUM_LINK_COUNTERS-1:0][COUNTER_W-1:0] snap_r;
   logic [NUM_LINK_COUNTERS-1:0]                release_events;
   logic [NUM_LINK_COUNTERS-1:0][    PTR_W-1:0] step;
+  logic [NUM_LINK_COUNTERS-1:0][    PTR_W-1:0] step_r;
 
   always_comb begin
     release_events = '0;
@@ -30,7 +31,7 @@ module tct_link_counters
     release_events[LCNT_INCOMPLETE] = i_incomplete;
   end
 
-  // Add every source after a clear of the same cycle
+  // Sum the sources of each counter a cycle ahead of the count
   always_comb begin
     for (int index = 0; index < NUM_LINK_COUNTERS; index++) begin
       step[index] = PTR_W'(i_sequence_events[index]) + PTR_W'(i_check_events[index])
@@ -38,16 +39,26 @@ module tct_link_counters
       if (index == int'(LCNT_FLUSHED)) begin
         step[index] = step[index] + i_flushed;
       end
-      count_nxt[index] = (i_clear ? '0 : count_r[index]) + COUNTER_W'(step[index]);
+    end
+  end
+
+  // Add the step, or restart from it on a clear. The clear selects after the adder, because
+  // it reaches every counter of every link.
+  always_comb begin
+    for (int index = 0; index < NUM_LINK_COUNTERS; index++) begin
+      count_nxt[index] = i_clear ? COUNTER_W'(step_r[index])
+          : count_r[index] + COUNTER_W'(step_r[index]);
     end
   end
 
   // Update live and snapshot copies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      step_r  <= '0;
       count_r <= '0;
       snap_r  <= '0;
     end else begin
+      step_r  <= step;
       count_r <= count_nxt;
       if (i_snapshot) begin
         snap_r <= count_r;

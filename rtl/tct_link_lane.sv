@@ -42,10 +42,8 @@ module tct_link_lane
   localparam int TAG_W = LFRAME_W - 1;
   localparam int VALUE_W = HODO ? RAW_W : E_W;
   localparam int WIDTH = 1 + CH_W + VALUE_W;
-  localparam int READS = HODO ? CH_PER_LINK / 2 + 2 : CH_PER_LINK / 2;
-  localparam int BANKS = (LINK_BUF_DEPTH < 8) ? LINK_BUF_DEPTH : 8;
-  localparam int DATA_SLOTS = BANKS * ((READS + BANKS - 1) / BANKS);
-  localparam int TAG_SLOTS = BANKS * ((2 * READS + BANKS - 1) / BANKS);
+  localparam int READS = HODO ? CH_PER_LINK : CH_PER_LINK / 2;
+  localparam int TAG_SLOTS = 2 * READS;
   localparam int PTR_W = $clog2(LINK_BUF_DEPTH) + 1;
 
   typedef struct packed {
@@ -92,9 +90,7 @@ module tct_link_lane
 
   // Buffer and reader
   logic                                          second;
-  logic       [       DATA_SLOTS-1:0]            data_valid;
-  logic       [       DATA_SLOTS-1:0][TAG_W-1:0] data_tag;
-  logic       [       DATA_SLOTS-1:0][WIDTH-1:0] data;
+  logic       [            READS-1:0][WIDTH-1:0] data;
   logic       [        TAG_SLOTS-1:0]            tag_valid;
   logic       [        TAG_SLOTS-1:0][TAG_W-1:0] tag;
   logic       [            PTR_W-1:0]            advance;
@@ -229,8 +225,6 @@ module tct_link_lane
       .i_write_tag (write.tag),
       .i_write_data(write_entry),
       .i_second    (second),
-      .o_data_valid(data_valid),
-      .o_data_tag  (data_tag),
       .o_data      (data),
       .o_tag_valid (tag_valid),
       .o_tag       (tag),
@@ -243,25 +237,22 @@ module tct_link_lane
 
   // Read the released frame
   tct_link_reader #(
-      .HODO      (HODO),
-      .VALUE_W   (VALUE_W),
-      .TAG_W     (TAG_W),
-      .DATA_SLOTS(DATA_SLOTS),
-      .TAG_SLOTS (TAG_SLOTS)
+      .HODO   (HODO),
+      .VALUE_W(VALUE_W),
+      .TAG_W  (TAG_W),
+      .READS  (READS)
   ) u_reader (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rel_valid (i_rel_valid),
-      .i_rel_tag   (i_rel_slot[TAG_W-1:0]),
-      .o_second    (second),
-      .i_data_valid(data_valid),
-      .i_data_tag  (data_tag),
-      .i_data      (data),
-      .i_tag_valid (tag_valid),
-      .i_tag       (tag),
-      .o_advance   (advance),
-      .o_energy    (o_rel_energy),
-      .o_aux_nxt   (o_rel_aux_nxt)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rel_valid(i_rel_valid),
+      .i_rel_tag  (i_rel_slot[TAG_W-1:0]),
+      .o_second   (second),
+      .i_data     (data),
+      .i_tag_valid(tag_valid),
+      .i_tag      (tag),
+      .o_advance  (advance),
+      .o_energy   (o_rel_energy),
+      .o_aux_nxt  (o_rel_aux_nxt)
   );
 
   // Carry the frame flag to the energy map
@@ -302,6 +293,12 @@ module tct_link_lane
   a_head_not_behind :
   assert property (i_rel_valid && (count != '0) |-> int'(TAG_W'(head_tag - i_rel_slot[TAG_W-1:0]))
       <= LINK_EARLY_LIMIT);
+
+  // The time base plans releases for a write LINK_WRITE_CYCLES after arrival: the port
+  // register, two checker stages and the calibration pipeline
+  if (LINK_WRITE_CYCLES != CALIB_STAGES + 3) begin : g_write_cycles
+    $error("link write latency %0d differs from LINK_WRITE_CYCLES", CALIB_STAGES + 3);
+  end
 
   // A frame of 16 hits, or of 16 tiles and 3 aux entries, fits the two reads
   a_reads_cover :

@@ -6,8 +6,8 @@ module tct_link_reader
     parameter bit HODO = 1'b0,
     parameter int VALUE_W = E_W,
     parameter int TAG_W = 7,
-    parameter int DATA_SLOTS = 8,
-    parameter int TAG_SLOTS = 16,
+    parameter int READS = 8,
+    localparam int TAG_SLOTS = 2 * READS,
     localparam int WIDTH = 1 + CH_W + VALUE_W,
     localparam int PTR_W = $clog2(LINK_BUF_DEPTH) + 1
 ) (
@@ -16,9 +16,7 @@ module tct_link_reader
     input  logic                                 i_rel_valid,
     input  logic    [      TAG_W-1:0]            i_rel_tag,
     output logic                                 o_second,
-    input  logic    [ DATA_SLOTS-1:0]            i_data_valid,
-    input  logic    [ DATA_SLOTS-1:0][TAG_W-1:0] i_data_tag,
-    input  logic    [ DATA_SLOTS-1:0][WIDTH-1:0] i_data,
+    input  logic    [      READS-1:0][WIDTH-1:0] i_data,
     input  logic    [  TAG_SLOTS-1:0]            i_tag_valid,
     input  logic    [  TAG_SLOTS-1:0][TAG_W-1:0] i_tag,
     output logic    [      PTR_W-1:0]            o_advance,
@@ -35,11 +33,9 @@ module tct_link_reader
   } entry_t;
 
   logic    [            1:0]            rel_r;
-  logic    [      TAG_W-1:0]            rel_tag_r;
   logic    [  TAG_SLOTS-1:0]            match_r;
-  logic    [ DATA_SLOTS-1:0]            data_match;
-  logic    [ DATA_SLOTS-1:0]            read_match_r;
-  entry_t  [ DATA_SLOTS-1:0]            read_r;
+  logic    [      READS-1:0]            read_match;
+  entry_t  [      READS-1:0]            read_r;
   logic    [      PTR_W-1:0]            advance;
   energy_t [CH_PER_LINK-1:0]            place_energy;
   logic    [    NUM_AUX-1:0][RAW_W-1:0] place_aux;
@@ -51,24 +47,21 @@ module tct_link_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_r <= '0;
-      rel_tag_r <= '0;
     end else begin
       rel_r <= {rel_r[0], i_rel_valid};
-      if (i_rel_valid) begin
-        rel_tag_r <= i_rel_tag;
-      end
     end
   end
 
   assign o_second = rel_r[0];
 
-  // Find the entries of the released frame among the tags at the head
+  // Find the entries of the released frame among the tags at the head, and keep the matches for
+  // both halves of the data read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       match_r <= '0;
-    end else begin
+    end else if (i_rel_valid) begin
       for (int slot = 0; slot < TAG_SLOTS; slot++) begin
-        match_r[slot] <= i_rel_valid && i_tag_valid[slot] && (i_tag[slot] == i_rel_tag);
+        match_r[slot] <= i_tag_valid[slot] && (i_tag[slot] == i_rel_tag);
       end
     end
   end
@@ -83,39 +76,32 @@ module tct_link_reader
 
   assign o_advance = rel_r[0] ? advance : '0;
 
-  // Register each half of the entries with its match
-  always_comb begin
-    for (int slot = 0; slot < DATA_SLOTS; slot++) begin
-      data_match[slot] = i_data_valid[slot] && (i_data_tag[slot]
-          == (i_rel_valid ? i_rel_tag : rel_tag_r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_match_r <= '0;
-    end else begin
-      read_match_r <= (i_rel_valid || rel_r[0]) ? data_match : '0;
-    end
-  end
-
+  // Register each half of the entries, and select its matches
   always_ff @(posedge i_clk) begin
     read_r <= i_data;
+  end
+
+  always_comb begin
+    read_match = '0;
+    if (rel_r[0]) begin
+      read_match = match_r[READS-1:0];
+    end else if (rel_r[1]) begin
+      read_match = match_r[TAG_SLOTS-1:READS];
+    end
   end
 
   // Place each energy at its channel and each aux value at its line
   always_comb begin
     place_energy = '0;
     place_aux = '0;
-    for (int slot = 0; slot < DATA_SLOTS; slot++) begin
+    for (int slot = 0; slot < READS; slot++) begin
       for (int channel = 0; channel < CH_PER_LINK; channel++) begin
-        if (read_match_r[slot] && !read_r[slot].aux
-            && (read_r[slot].channel == CH_W'(channel))) begin
+        if (read_match[slot] && !read_r[slot].aux && (read_r[slot].channel == CH_W'(channel))) begin
           place_energy[channel] = place_energy[channel] | E_W'(read_r[slot].value);
         end
       end
       for (int line = 0; line < NUM_AUX; line++) begin
-        if (HODO && read_match_r[slot] && read_r[slot].aux
+        if (HODO && read_match[slot] && read_r[slot].aux
             && (read_r[slot].channel[AUX_LINE_W-1:0] == AUX_LINE_W'(line))) begin
           place_aux[line] = place_aux[line] | RAW_W'(read_r[slot].value);
         end
@@ -149,22 +135,17 @@ module tct_link_reader
 
   default disable iff (!i_rst_n);
 
-  // The two halves of the data read hold exactly the entries that the tags counted
-  a_halves_counted :
-  assert property (rel_r[1] |-> $countones(
-      read_match_r
-  ) + $countones(
-      $past(read_match_r)
-  ) == 32'($past(
-      advance
-  )));
+  // The released frame's entries form the head of the buffer, so the second half only holds
+  // entries of the frame when the first half is all of it
+  a_second_after_first :
+  assert property (rel_r[0] && (match_r[TAG_SLOTS-1:READS] != '0) |-> &match_r[READS-1:0]);
 
   // Duplicates were dropped at the checker, so a channel or line takes at most one entry
   for (genvar channel = 0; channel < CH_PER_LINK + NUM_AUX; channel++) begin : g_once
-    logic [DATA_SLOTS-1:0] takes;
+    logic [READS-1:0] takes;
     always_comb begin
-      for (int slot = 0; slot < DATA_SLOTS; slot++) begin
-        takes[slot] = read_match_r[slot] && (channel < CH_PER_LINK ? !read_r[slot].aux
+      for (int slot = 0; slot < READS; slot++) begin
+        takes[slot] = read_match[slot] && (channel < CH_PER_LINK ? !read_r[slot].aux
             && (read_r[slot].channel == CH_W'(channel)) : read_r[slot].aux
             && (read_r[slot].channel == CH_W'(channel - CH_PER_LINK)));
       end
@@ -178,7 +159,7 @@ module tct_link_reader
   assert property (i_rel_valid |-> !rel_r[0]);
 
   a_read_known :
-  assert property (!$isunknown({rel_r, match_r, read_match_r}));
+  assert property (!$isunknown({rel_r, match_r}));
 `endif
 
 endmodule

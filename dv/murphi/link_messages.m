@@ -5,13 +5,13 @@ const
   CHANNELS : 1;
   MODULUS : 8;
   HALF : 4;
-  WINDOW : 2;
+  EARLY : 2;
   DEPTH : 2;
   LEAD : 4;
   LAG : 5;
   HISTORY : 2;
   FAR : 8;
-  HITS_HELD : 4;
+  HITS_HELD : 3;
 
 type
   Link : scalarset(LINKS);
@@ -19,14 +19,13 @@ type
   Frame : -FAR .. LEAD + 1;
   Extended : -FAR - HALF .. LEAD + HALF;
   Step : -HALF .. HALF - 1;
+  Ahead : 0 .. HALF - 1;
   Kind : enum { HIT, EMPTY, SYNC, RESERVED };
   Reason : enum { LATE, UNLOCKED, DUPLICATE, PROTOCOL, OVERFLOW };
 
-  LinkRecord : record
-    kind : Kind;
+  Entry : record
     channel : Channel;
-    last : boolean;
-    frame : Extended;
+    frame : Frame;
     truth : Frame;
   end;
 
@@ -40,24 +39,21 @@ type
     locked : boolean;
     current : Frame;
     closed : boolean;
+    seen_frame : Frame;
+    seen : array [Channel] of boolean;
+    stored_any : boolean;
+    last_stored : Frame;
+  end;
+
+  State : record
+    in_time : boolean;
+    closed : boolean;
+    marked : boolean;
   end;
 
   Buffer : record
     count : 0 .. DEPTH;
-    entry : array [0 .. DEPTH - 1] of LinkRecord;
-  end;
-
-  Slot : record
-    hit : array [Channel] of boolean;
-    truth : array [Channel] of Frame;
-    seen : boolean;
-    last : boolean;
-  end;
-
-  OverflowRange : record
-    valid : boolean;
-    low : 0 .. HALF - 1;
-    high : 0 .. HALF - 1;
+    entry : array [0 .. DEPTH - 1] of Entry;
   end;
 
 var
@@ -65,13 +61,12 @@ var
   front_end : array [Link] of FrontEnd;
   checker : array [Link] of Checker;
   buffer : array [Link] of Buffer;
-  staging : array [0 .. WINDOW - 1] of array [Link] of Slot;
-  overflow : array [Link] of OverflowRange;
+  state : array [Link] of array [Ahead] of State;
 
   -- observers
   outstanding : array [Link] of 0 .. HITS_HELD + 1;
   marked : array [Link] of array [1 .. HISTORY] of boolean;
-  overflow_lost : array [Link] of array [0 .. HALF - 1] of boolean;
+  lost : array [Link] of array [Ahead] of boolean;
 
 function step_of(truth : Frame; current : Frame) : Step;
 var
@@ -84,28 +79,6 @@ begin
   return difference;
 end;
 
-function hits_held(link : Link) : 0 .. HITS_HELD;
-var
-  count : 0 .. HITS_HELD;
-begin
-  count := 0;
-  for index := 0 to DEPTH - 1 do
-    if index < buffer[link].count then
-      if buffer[link].entry[index].kind = HIT then
-        count := count + 1;
-      endif;
-    endif;
-  endfor;
-  for slot := 0 to WINDOW - 1 do
-    for channel : Channel do
-      if staging[slot][link].hit[channel] then
-        count := count + 1;
-      endif;
-    endfor;
-  endfor;
-  return count;
-end;
-
 procedure unlock(link : Link);
 begin
   checker[link].locked := false;
@@ -113,111 +86,126 @@ begin
   undefine checker[link].closed;
 end;
 
-procedure drop(link : Link; record_ : LinkRecord; reason : Reason);
+procedure drop(link : Link; kind : Kind; frame : Extended; truth : Frame; reason : Reason);
 begin
-  if record_.kind = HIT then
+  if kind = HIT then
     outstanding[link] := outstanding[link] - 1;
   endif;
 
-  -- Check that a late record belongs to a frame marked at its release. A
-  -- frame sent again after a restart can be late although it was complete.
-  if reason = LATE & !front_end[link].restarted & record_.frame = record_.truth
-     & record_.truth < 0 & record_.truth >= -HISTORY then
-    assert marked[link][-record_.truth] "late record in a frame released without a mark";
+  -- A late record belongs to a frame marked at its release. A frame sent again
+  -- after a restart can be late although it was complete.
+  if reason = LATE & !front_end[link].restarted & frame = truth & truth < 0
+     & truth >= -HISTORY then
+    assert marked[link][-truth] "late record in a frame released without a mark";
   endif;
 
-  if reason = OVERFLOW & record_.kind = HIT then
-    overflow_lost[link][record_.frame] := true;
-  endif;
-end;
-
-procedure extend_overflow(link : Link; frame : 0 .. HALF - 1);
-begin
-  if !overflow[link].valid then
-    overflow[link].valid := true;
-    overflow[link].low := frame;
-    overflow[link].high := frame;
-  elsif frame < overflow[link].low then
-    overflow[link].low := frame;
-  elsif frame > overflow[link].high then
-    overflow[link].high := frame;
+  -- Early and overflow drops lose a hit of a frame still to be released
+  if kind = HIT & !front_end[link].restarted & (reason = OVERFLOW | reason = PROTOCOL)
+     & frame = truth & truth >= 0 & truth < HALF then
+    lost[link][truth] := true;
   endif;
 end;
 
 procedure arrive(link : Link; kind : Kind; channel : Channel; last : boolean; truth : Frame);
 var
-  record_ : LinkRecord;
   step : Step;
   extended : Extended;
+  frame : Ahead;
 begin
-  record_.kind := kind;
-  record_.channel := channel;
-  record_.last := last;
-  record_.truth := truth;
   if kind = HIT then
     outstanding[link] := outstanding[link] + 1;
   endif;
 
-  -- drop everything until the block has its frame sync
+  -- check 1, everything until the block has its frame sync
   if !synced then
-    drop(link, record_, UNLOCKED);
+    drop(link, kind, truth, truth, UNLOCKED);
     return;
   endif;
 
-  -- lock or relock on a sync record
+  -- check 2, lock or relock on a sync record
   if kind = SYNC then
-    if checker[link].locked then
-      if checker[link].current + 1 != truth then
-        drop(link, record_, PROTOCOL);
-        checker[link].current := truth - 1;
-        checker[link].closed := true;
-      endif;
-    else
-      checker[link].locked := true;
-      checker[link].current := truth - 1;
-      checker[link].closed := true;
+    if checker[link].locked & checker[link].current + 1 != truth then
+      drop(link, kind, truth, truth, PROTOCOL);
     endif;
+    checker[link].locked := true;
+    checker[link].current := truth - 1;
+    checker[link].closed := true;
     return;
   endif;
-
   if !checker[link].locked then
-    drop(link, record_, UNLOCKED);
+    drop(link, kind, truth, truth, UNLOCKED);
     return;
   endif;
 
-  -- extend the frame number from the link sequence
+  -- checks 3 to 7 on the extended frame
   step := step_of(truth, checker[link].current);
   extended := checker[link].current + step;
-  record_.frame := extended;
-
-  -- A repeat is a duplicate even when its frame has gone, so that a late
-  -- record always belongs to a frame that was marked at its release.
-  if extended < -HALF then
-    drop(link, record_, LATE);
-    unlock(link);
-  elsif step < 0 | (step = 0 & checker[link].closed) then
-    drop(link, record_, DUPLICATE);
-  elsif extended < 0 then
-    drop(link, record_, LATE);
-  elsif extended >= HALF then
-    drop(link, record_, PROTOCOL);
-  else
-    assert extended = truth "record accepted with a wrong frame";
-
-    -- take the record in sequence
-    checker[link].current := extended;
-    checker[link].closed := last;
-
-    if kind = RESERVED | (kind = EMPTY & !last) then
-      drop(link, record_, PROTOCOL);
-    elsif buffer[link].count = DEPTH then
-      drop(link, record_, OVERFLOW);
-      extend_overflow(link, extended);
-    else
-      buffer[link].entry[buffer[link].count] := record_;
-      buffer[link].count := buffer[link].count + 1;
-    endif;
+  if step < 0 | (step = 0 & checker[link].closed) then
+    drop(link, kind, extended, truth, DUPLICATE);
+    return;
   endif;
+  if extended >= HALF then
+    drop(link, kind, extended, truth, PROTOCOL);
+    return;
+  endif;
+  checker[link].current := extended;
+  checker[link].closed := last;
+  if extended < -HALF then
+    drop(link, kind, extended, truth, LATE);
+    unlock(link);
+    return;
+  endif;
+  if extended < 0 then
+    drop(link, kind, extended, truth, LATE);
+    return;
+  endif;
+  assert extended = truth "record taken with a wrong frame";
+  frame := extended;
+  if extended > EARLY then
+    state[link][frame].marked := true;
+    drop(link, kind, extended, truth, PROTOCOL);
+    return;
+  endif;
+
+  -- check 8 onwards, the record arrived in time
+  state[link][frame].in_time := true;
+  if last then
+    state[link][frame].closed := true;
+  endif;
+  if isundefined(checker[link].seen_frame) | checker[link].seen_frame != frame then
+    checker[link].seen_frame := frame;
+    for other : Channel do
+      checker[link].seen[other] := false;
+    endfor;
+  endif;
+  if kind = RESERVED | (kind = EMPTY & !last) then
+    drop(link, kind, extended, truth, PROTOCOL);
+    return;
+  endif;
+  if kind = EMPTY then
+    return;
+  endif;
+  if checker[link].seen[channel] then
+    drop(link, kind, extended, truth, DUPLICATE);
+    return;
+  endif;
+  checker[link].seen[channel] := true;
+  if checker[link].stored_any & frame < checker[link].last_stored then
+    state[link][frame].marked := true;
+    drop(link, kind, extended, truth, DUPLICATE);
+    return;
+  endif;
+  if buffer[link].count = DEPTH then
+    state[link][frame].marked := true;
+    drop(link, kind, extended, truth, OVERFLOW);
+    return;
+  endif;
+  buffer[link].entry[buffer[link].count].channel := channel;
+  buffer[link].entry[buffer[link].count].frame := frame;
+  buffer[link].entry[buffer[link].count].truth := truth;
+  buffer[link].count := buffer[link].count + 1;
+  checker[link].stored_any := true;
+  checker[link].last_stored := frame;
 end;
 
 procedure advance_front_end(link : Link; last : boolean);
@@ -230,94 +218,51 @@ begin
   endif;
 end;
 
-procedure pop(link : Link);
-var
-  record_ : LinkRecord;
-  frame : 0 .. WINDOW - 1;
+function age(frame : Frame) : Frame;
 begin
-  record_ := buffer[link].entry[0];
-  for index := 0 to DEPTH - 2 do
-    buffer[link].entry[index] := buffer[link].entry[index + 1];
-  endfor;
-  buffer[link].count := buffer[link].count - 1;
-  undefine buffer[link].entry[buffer[link].count];
-
-  if record_.frame < 0 then
-    drop(link, record_, LATE);
-    return;
+  if frame > -FAR then
+    return frame - 1;
   endif;
-  frame := record_.frame;
-
-  switch record_.kind
-  case HIT:
-    if staging[frame][link].hit[record_.channel] then
-      drop(link, record_, DUPLICATE);
-    else
-      staging[frame][link].hit[record_.channel] := true;
-      staging[frame][link].truth[record_.channel] := record_.truth;
-    endif;
-  case EMPTY:
-  else
-    error "sync or reserved record in the buffer";
-  endswitch;
-
-  staging[frame][link].seen := true;
-  if record_.last then
-    staging[frame][link].last := true;
-  endif;
-end;
-
-procedure clear_slot(slot : 0 .. WINDOW - 1; link : Link);
-begin
-  for channel : Channel do
-    staging[slot][link].hit[channel] := false;
-    undefine staging[slot][link].truth[channel];
-  endfor;
-  staging[slot][link].seen := false;
-  staging[slot][link].last := false;
+  return frame;
 end;
 
 procedure release();
 var
   was_marked : boolean;
-  age : 1 .. HISTORY;
+  history : 1 .. HISTORY;
 begin
   for link : Link do
-    -- mark the frame and retire its hits
-    was_marked := !staging[0][link].seen | !staging[0][link].last
-                  | (overflow[link].valid & overflow[link].low = 0);
-    for channel : Channel do
-      if staging[0][link].hit[channel] then
-        assert staging[0][link].truth[channel] = 0 "hit released in another frame";
-        outstanding[link] := outstanding[link] - 1;
-      endif;
-    endfor;
-    assert !overflow_lost[link][0] | was_marked "overflow loss in an unmarked frame";
+    -- read the entries of frame 0 from the head
+    while buffer[link].count > 0 & buffer[link].entry[0].frame = 0 do
+      assert buffer[link].entry[0].truth = 0 "hit released in another frame";
+      outstanding[link] := outstanding[link] - 1;
+      for index := 0 to DEPTH - 2 do
+        buffer[link].entry[index] := buffer[link].entry[index + 1];
+      endfor;
+      buffer[link].count := buffer[link].count - 1;
+      undefine buffer[link].entry[buffer[link].count];
+    end;
+    if buffer[link].count > 0 then
+      assert buffer[link].entry[0].frame > 0 "buffer head behind the released frame";
+    endif;
 
-    age := HISTORY;
-    while age > 1 do
-      marked[link][age] := marked[link][age - 1];
-      age := age - 1;
+    -- judge the frame
+    was_marked := state[link][0].marked | !state[link][0].in_time | !state[link][0].closed;
+    assert !lost[link][0] | was_marked "frame that lost a hit released without a mark";
+    history := HISTORY;
+    while history > 1 do
+      marked[link][history] := marked[link][history - 1];
+      history := history - 1;
     end;
     marked[link][1] := was_marked;
-
-    -- close or move the overflow range
-    if overflow[link].valid then
-      if overflow[link].high = 0 then
-        overflow[link].valid := false;
-        undefine overflow[link].low;
-        undefine overflow[link].high;
-      else
-        overflow[link].high := overflow[link].high - 1;
-        if overflow[link].low > 0 then
-          overflow[link].low := overflow[link].low - 1;
-        endif;
-      endif;
-    endif;
     for frame := 0 to HALF - 2 do
-      overflow_lost[link][frame] := overflow_lost[link][frame + 1];
+      state[link][frame] := state[link][frame + 1];
+      lost[link][frame] := lost[link][frame + 1];
     endfor;
-    overflow_lost[link][HALF - 1] := false;
+    state[link][HALF - 1].in_time := false;
+    state[link][HALF - 1].closed := false;
+    state[link][HALF - 1].marked := false;
+    lost[link][HALF - 1] := false;
 
     -- A front end never lags more than LAG frames, so one at the limit
     -- gives up its oldest frame instead.
@@ -331,33 +276,20 @@ begin
     -- then lies more than HALF below the release, so the checker behaves
     -- the same for every older value.
     if checker[link].locked then
-      if checker[link].current > -FAR then
-        checker[link].current := checker[link].current - 1;
-      endif;
+      checker[link].current := age(checker[link].current);
     endif;
-
-    -- age buffered records, saturating below the mark history
+    if !isundefined(checker[link].seen_frame) then
+      checker[link].seen_frame := age(checker[link].seen_frame);
+    endif;
+    if checker[link].stored_any then
+      checker[link].last_stored := age(checker[link].last_stored);
+    endif;
     for index := 0 to DEPTH - 1 do
       if index < buffer[link].count then
-        if buffer[link].entry[index].frame > -(HISTORY + 1) then
-          buffer[link].entry[index].frame := buffer[link].entry[index].frame - 1;
-        endif;
-        if buffer[link].entry[index].truth > -(HISTORY + 1) then
-          buffer[link].entry[index].truth := buffer[link].entry[index].truth - 1;
-        endif;
+        buffer[link].entry[index].frame := age(buffer[link].entry[index].frame);
+        buffer[link].entry[index].truth := age(buffer[link].entry[index].truth);
       endif;
     endfor;
-
-    -- move the staging window
-    for slot := 0 to WINDOW - 2 do
-      staging[slot][link] := staging[slot + 1][link];
-      for channel : Channel do
-        if staging[slot][link].hit[channel] then
-          staging[slot][link].truth[channel] := staging[slot][link].truth[channel] - 1;
-        endif;
-      endfor;
-    endfor;
-    clear_slot(WINDOW - 1, link);
   endfor;
 end;
 
@@ -370,24 +302,26 @@ begin
     front_end[link].open := false;
     front_end[link].restarted := false;
     unlock(link);
+    undefine checker[link].seen_frame;
+    for channel : Channel do
+      checker[link].seen[channel] := false;
+    endfor;
+    checker[link].stored_any := false;
+    undefine checker[link].last_stored;
     buffer[link].count := 0;
     undefine buffer[link].entry;
-    overflow[link].valid := false;
-    undefine overflow[link].low;
-    undefine overflow[link].high;
     outstanding[link] := 0;
+    for frame : Ahead do
+      state[link][frame].in_time := false;
+      state[link][frame].closed := false;
+      state[link][frame].marked := false;
+      lost[link][frame] := false;
+    endfor;
 
     -- Frames before the first release are never released, and a late
     -- record for one of them needs no mark.
-    for age := 1 to HISTORY do
-      marked[link][age] := true;
-    endfor;
-    for frame := 0 to HALF - 1 do
-      overflow_lost[link][frame] := false;
-    endfor;
-
-    for slot := 0 to WINDOW - 1 do
-      clear_slot(slot, link);
+    for history := 1 to HISTORY do
+      marked[link][history] := true;
     endfor;
   endfor;
 end;
@@ -469,35 +403,37 @@ ruleset link : Link do
     front_end[link].open := false;
   end;
 
-  rule "restart one frame back"
-    !front_end[link].open & !front_end[link].restarted & front_end[link].frame - 1 >= -LAG
-  ==>
-  begin
-    front_end[link].frame := front_end[link].frame - 1;
-    front_end[link].restarted := true;
-    arrive(link, SYNC, 0, false, front_end[link].frame);
-  end;
-
-  rule "pop"
-    synced & buffer[link].count > 0 & buffer[link].entry[0].frame < WINDOW
-  ==>
-  begin
-    pop(link);
-  end;
+  ruleset back : 1 .. 2 do
+    rule "restart one or two frames back"
+      !front_end[link].open & !front_end[link].restarted & front_end[link].frame - back >= -LAG
+    ==>
+    begin
+      front_end[link].frame := front_end[link].frame - back;
+      front_end[link].restarted := true;
+      arrive(link, SYNC, 0, false, front_end[link].frame);
+    end;
+  endruleset;
 
 endruleset;
 
-invariant "every hit is held, released or counted"
+invariant "every hit is held or counted"
   forall link : Link do
-    outstanding[link] = hits_held(link)
+    outstanding[link] = buffer[link].count
   endforall;
 
-invariant "staged hits belong to their slot"
-  forall slot : 0 .. WINDOW - 1 do
-    forall link : Link do
-      forall channel : Channel do
-        staging[slot][link].hit[channel] -> staging[slot][link].truth[channel] = slot
-      endforall
+invariant "buffered hits carry their true frame"
+  forall link : Link do
+    forall index : 0 .. DEPTH - 1 do
+      index < buffer[link].count
+        -> buffer[link].entry[index].frame = buffer[link].entry[index].truth
+    endforall
+  endforall;
+
+invariant "buffer in frame order"
+  forall link : Link do
+    forall index : 1 .. DEPTH - 1 do
+      index < buffer[link].count
+        -> buffer[link].entry[index - 1].frame <= buffer[link].entry[index].frame
     endforall
   endforall;
 

@@ -50,28 +50,22 @@ module tct_ram_1p #(
         ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
   endfunction
 
+  function automatic int kind_bits(input int kind);
+    return kind_depth(kind) * kind_width(kind);
+  endfunction
+
   // Pick the fewest macros, then the fewest bits, so that the floorplan stays small
   function automatic int best_kind();
-    int best;
+    int   best;
+    logic fewer;
+    logic same;
+    logic smaller;
     best = 0;
     for (int kind = 1; kind < NUM_KINDS; kind++) begin
-      if ((kind_tiles(
-              kind
-          ) < kind_tiles(
-              best
-          )) || ((kind_tiles(
-              kind
-          ) == kind_tiles(
-              best
-          )) && (kind_depth(
-              kind
-          ) * kind_width(
-              kind
-          ) < kind_depth(
-              best
-          ) * kind_width(
-              best
-          )))) begin
+      fewer = kind_tiles(kind) < kind_tiles(best);
+      same = kind_tiles(kind) == kind_tiles(best);
+      smaller = kind_bits(kind) < kind_bits(best);
+      if (fewer || (same && smaller)) begin
         best = kind;
       end
     end

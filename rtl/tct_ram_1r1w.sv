@@ -26,20 +26,16 @@ module tct_ram_1r1w #(
     return (kind == KIND_64X64) ? 64 : 128;
   endfunction
 
+  function automatic int kind_rows(input int kind);
+    return (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+  endfunction
+
   // Pick the fewest macros, then the shallower one
   function automatic int best_kind();
     int best;
     best = KIND_128X64;
     for (int kind = 1; kind < NUM_KINDS; kind++) begin
-      if (((DEPTH + kind_depth(
-              kind
-          ) - 1) / kind_depth(
-              kind
-          )) <= ((DEPTH + kind_depth(
-              best
-          ) - 1) / kind_depth(
-              best
-          ))) begin
+      if (kind_rows(kind) <= kind_rows(best)) begin
         best = kind;
       end
     end

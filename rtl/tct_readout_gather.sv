@@ -379,21 +379,20 @@ module tct_readout_gather
   end
 
   // Frame F arrives before its read at the release of F + WORD_READY_FRAMES, that is no later than
-  // in the cycle of the release of F + WORD_READY_FRAMES - 1, unless a lowered ALIGN_DELAY passed
-  // over that release. The state goes in as arguments, which are sampled.
+  // in the cycle of the release of F + WORD_READY_FRAMES - 1. A lowered ALIGN_DELAY brings that
+  // release forward for the frames evaluated before the jump, which then lose what comes late. The
+  // state goes in as arguments, which are sampled.
   function automatic logic on_time(input frame_t frame, input logic released, input frame_t last,
                                    input logic jumped, input frame_t from, input frame_t to);
     frame_t lag;
-    frame_t deadline;
     frame_t past_from;
-    frame_t before_to;
+    frame_t before_eval;
     lag = last - frame;
-    deadline = frame + FRAME_W'(WORD_READY_FRAMES - 1);
-    past_from = deadline - from;
-    before_to = to - deadline;
+    past_from = frame + FRAME_W'(WORD_READY_FRAMES - 1) - from;
+    before_eval = to - FRAME_W'(EVAL_OFFSET) - frame;
     return released && (lag[FRAME_W-1] || (lag < FRAME_W'(WORD_READY_FRAMES - 1)) ||
-        (jumped && !past_from[FRAME_W-1] && (past_from != '0) && !before_to[FRAME_W-1] &&
-        (before_to != '0)));
+        (jumped && !past_from[FRAME_W-1] && (past_from != '0) && !before_eval[FRAME_W-1] &&
+        (before_eval != '0)));
   endfunction
 
   // A stream moves on by at least one frame

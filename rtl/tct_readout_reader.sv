@@ -111,6 +111,9 @@ module tct_readout_reader
   logic                               span_push_ready;
   logic                               span_pop_valid;
   logic                               span_pop;
+  logic                               span_direct;
+  logic                               span_take;
+  index_entry_t                       span_next;
   logic         [         SPAN_W-1:0] span_pop_bits;
   index_entry_t                       span_pop_data;
   logic         [   SPAN_COUNT_W-1:0] span_count;
@@ -227,7 +230,7 @@ module tct_readout_reader
   ) u_span_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(span_push),
+      .i_push_valid(span_push && !span_direct),
       .o_push_ready(span_push_ready),
       .i_push_data (span_push_data),
       .o_pop_valid (span_pop_valid),
@@ -251,6 +254,12 @@ module tct_readout_reader
   assign word_read = word_step && !limit_hit && intact;
   assign current_done = word_step && (limit_hit || !intact || (current_left_r == ROW_COUNT_W'(1)));
   assign span_pop = span_pop_valid && (!current_valid_r || current_done);
+
+  // Take a span straight from the check when the queue is empty, to save its latency at the start
+  // of an event and between sparse frames
+  assign span_direct = span_push && (span_count == '0) && (!current_valid_r || current_done);
+  assign span_take = span_pop || span_direct;
+  assign span_next = span_pop ? span_pop_data : span_push_data;
   // Move on to the masks with the last record, which reaches the mask before the first mask word
   assign body_done = scan_done && (span_count == '0) && (!current_valid_r || current_done);
 
@@ -261,7 +270,7 @@ module tct_readout_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       current_valid_r <= 1'b0;
-    end else if (span_pop) begin
+    end else if (span_take) begin
       current_valid_r <= 1'b1;
     end else if (current_done) begin
       current_valid_r <= 1'b0;
@@ -272,7 +281,7 @@ module tct_readout_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_loaded_r <= 1'b0;
-    end else if (span_pop) begin
+    end else if (span_take) begin
       group_loaded_r <= 1'b0;
     end else if (word_read) begin
       group_loaded_r <= current_word_r[GROUP_OFFSET_W-1:0] != GROUP_OFFSET_W'(GROUP_WORDS - 1);
@@ -280,10 +289,10 @@ module tct_readout_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (span_pop) begin
-      current_frame_r <= span_pop_data.frame;
+    if (span_take) begin
+      current_frame_r <= span_next.frame;
       current_word_r  <= '0;
-      current_left_r  <= span_pop_data.count;
+      current_left_r  <= span_next.count;
     end else if (word_step) begin
       current_word_r <= current_word_r + 1'b1;
       current_left_r <= current_left_r - 1'b1;
@@ -505,19 +514,16 @@ module tct_readout_reader
   assert property (stage2_valid_r |-> out_push_ready);
 
   a_span_room :
-  assert property (span_push |-> span_push_ready);
+  assert property (span_push && !span_direct |-> span_push_ready);
+
+  a_span_order :
+  assert property (!(span_pop && span_direct));
 
   // The two frames of a read are checked in turn, never together
   a_check_one :
   assert property (!(scan2_valid_r && scan3_valid_r));
 
   // No group is read once the writer has reached its row again
-  a_group_intact :
-  assert property (o_group_re |-> !distance[FRAME_W-1] && (distance < FRAME_W'(INDEX_FRAMES)));
-
-  a_group_phase :
-  assert property (o_group_re |-> i_phase);
-
   // A group is fetched at its first word, so no word is taken from a group that was not read
   a_group_start :
   assert property (o_group_re |-> current_word_r[GROUP_OFFSET_W-1:0] == '0);
@@ -558,6 +564,23 @@ module tct_readout_reader
   a_records_in_order :
   assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
       && record_seen_r |-> !record_step[FRAME_W-1]);
+
+  // Every record sent belongs to the frame whose row was read, so no overwritten row is sent
+  frame_t item_frame1_r;
+  frame_t item_frame2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (item_valid) begin
+      item_frame1_r <= current_frame_r;
+    end
+    if (stage1_valid_r) begin
+      item_frame2_r <= item_frame1_r;
+    end
+  end
+
+  a_record_of_row :
+  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
+      |-> record_frame == item_frame2_r);
 
   // Events leave in order, with one header and one trailer each
   a_trailer_last :

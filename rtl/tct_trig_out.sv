@@ -74,9 +74,9 @@ module tct_trig_out
   endfunction
 
   // Gather window
-  logic                         acc_released_r     [      ACC_FRAMES];
-  frame_t                       acc_tag_r          [      ACC_FRAMES];
-  logic      [ NUM_SOURCES-1:0] acc_fire_r         [      ACC_FRAMES];
+  logic                         acc_released_r    [      ACC_FRAMES];
+  frame_t                       acc_tag_r         [      ACC_FRAMES];
+  logic      [ NUM_SOURCES-1:0] acc_fire_r        [      ACC_FRAMES];
   logic      [       ACC_W-1:0] rel_slot;
   logic      [       ACC_W-1:0] single_slot;
   logic      [       ACC_W-1:0] pair_slot;
@@ -119,8 +119,8 @@ module tct_trig_out
   logic      [SOURCE_SLOTS-1:0] sources;
   logic      [   TRIG_BITS-1:0] mapped;
   logic      [   TRIG_BITS-1:0] scaled;
-  logic      [  PRESCALE_W-1:0] count_r            [       TRIG_BITS];
-  logic      [  PRESCALE_W-1:0] count_base         [       TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_r           [       TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_base        [       TRIG_BITS];
   logic                         late;
 
   // Finalized word
@@ -135,22 +135,20 @@ module tct_trig_out
   logic                         fin_write;
   logic                         queue_push;
   logic                         queue_pop;
-  frame_t                       queue_frame_r      [     QUEUE_DEPTH];
-  logic      [   TRIG_BITS-1:0] queue_word_r       [     QUEUE_DEPTH];
+  frame_t                       queue_frame_r     [     QUEUE_DEPTH];
+  logic      [   TRIG_BITS-1:0] queue_word_r      [     QUEUE_DEPTH];
   logic      [ QUEUE_DEPTH-1:0] queue_valid_r;
   logic      [     QUEUE_W-1:0] queue_head_r;
   logic      [     QUEUE_W-1:0] queue_tail_r;
   logic                         queue_hit;
   logic      [   TRIG_BITS-1:0] queue_hit_word;
-  logic                         read_queued_r;
-  logic      [   TRIG_BITS-1:0] read_queued_word_r;
   logic                         ring_we;
   frame_t                       ring_wframe;
   logic      [   TRIG_BITS-1:0] ring_wword;
   logic                         ring_re;
   logic      [      RING_W-1:0] ring_raddr;
   logic      [     ENTRY_W-1:0] ring_rdata;
-  logic                         ring_written_r     [TRIG_RING_FRAMES];
+  logic                         ring_written_r    [TRIG_RING_FRAMES];
   logic      [   LATENCY_W-1:0] read_latency;
   logic      [   LATENCY_W-1:0] read_latency_prev;
   logic                         read_pending;
@@ -171,12 +169,10 @@ module tct_trig_out
   // Output
   logic                         out_valid_r;
   logic                         out_late_r;
-  logic                         source_valid_r;
-  logic      [ NUM_SOURCES-1:0] source_r;
 
   // Scalers
   logic      [ NUM_SCALERS-1:0] scaler_event;
-  logic      [   COUNTER_W-1:0] scaler_value       [     NUM_SCALERS];
+  logic      [   COUNTER_W-1:0] scaler_value      [     NUM_SCALERS];
   logic                         mon_hit;
   logic      [   COUNTER_W-1:0] mon_value;
   logic      [    SCALER_W-1:0] mon_index;
@@ -418,12 +414,13 @@ module tct_trig_out
     end
   end
 
-  // Find the frame being read among the queued words, and the one being queued now
+  // Find the frame read in the last phase 0 among the queued words. A word queued in that phase 0
+  // is in the queue by now, and one that left it was written into the ring before the read.
   always_comb begin
-    queue_hit = queue_push && (fin_frame_r == read_frame);
-    queue_hit_word = fin_word_r;
+    queue_hit = 1'b0;
+    queue_hit_word = '0;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_r[entry] && (queue_frame_r[entry] == read_frame)) begin
+      if (queue_valid_r[entry] && (queue_frame_r[entry] == read_frame_r)) begin
         queue_hit = 1'b1;
         queue_hit_word = queue_word_r[entry];
       end
@@ -472,18 +469,15 @@ module tct_trig_out
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
       read_written_r <= 1'b0;
-      read_queued_r  <= 1'b0;
     end else begin
       read_pending_r <= ring_re;
       read_written_r <= ring_re && ring_written_r[ring_raddr];
-      read_queued_r  <= ring_re && queue_hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (ring_re) begin
       read_frame_r <= read_frame;
-      read_queued_word_r <= queue_hit_word;
     end
   end
 
@@ -492,7 +486,7 @@ module tct_trig_out
   assign bypass_hit = fin_valid_r && !fin_late_r && (fin_frame_r == read_frame_r);
   assign ring_hit = read_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] ==
       read_frame_r[FRAME_W-1:RING_W]);
-  assign ontime_load = read_pending_r && (bypass_hit || read_queued_r || ring_hit) &&
+  assign ontime_load = read_pending_r && (bypass_hit || queue_hit || ring_hit) &&
       (!sent_any_r || frame_after(
       read_frame_r, sent_last_r
   ));
@@ -522,8 +516,8 @@ module tct_trig_out
     if (late_go_r || (ontime_load && bypass_hit)) begin
       o_trig_word  <= fin_word_r;
       o_trig_frame <= fin_frame_r;
-    end else if (ontime_load && read_queued_r) begin
-      o_trig_word  <= read_queued_word_r;
+    end else if (ontime_load && queue_hit) begin
+      o_trig_word  <= queue_hit_word;
       o_trig_frame <= read_frame_r;
     end else if (ontime_load) begin
       o_trig_word  <= ring_rdata[TRIG_BITS-1:0];
@@ -531,23 +525,10 @@ module tct_trig_out
     end
   end
 
-  // Sources of every finalized frame, for the source scalers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      source_valid_r <= 1'b0;
-    end else begin
-      source_valid_r <= exists;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (exists) begin
-      source_r <= sources[NUM_SOURCES-1:0];
-    end
-  end
-
-  assign o_source_valid = source_valid_r && i_rst_n;
-  assign o_source = source_r;
+  // Sources of every finalized frame, in the cycle in which the raw scalers count it, so that a
+  // snapshot or clear divides the frames at the same point for both
+  assign o_source_valid = exists && i_rst_n;
+  assign o_source = sources[NUM_SOURCES-1:0];
 
   // The word follows the enable of its own cycle, and a word registered before reset stays in
   assign o_trig_valid = out_valid_r && i_out_enable && i_rst_n;
@@ -603,7 +584,8 @@ module tct_trig_out
 
   default disable iff (!i_rst_n);
 
-  // Last release jump, after which the frames whose F + 29 it passed over are never waited for
+  // Last release jump. A lowered ALIGN_DELAY brings the finalize point forward for the frames
+  // evaluated before the jump, which then lose the sources that come late.
   logic   jumped_r;
   frame_t jump_from_r;
   frame_t jump_to_r;
@@ -629,7 +611,7 @@ module tct_trig_out
     ) || (jumped && frame_after(
         deadline, from
     ) && frame_after(
-        to, deadline
+        to - FRAME_W'(EVAL_OFFSET), frame
     ));
   endfunction
 
@@ -680,7 +662,7 @@ module tct_trig_out
 
   // A frame is queued at most once, and an on-time read finds it in one place only
   a_queue_one_source :
-  assert property (read_pending_r |-> !(read_queued_r && (bypass_hit || ring_hit)));
+  assert property (read_pending_r |-> !(queue_hit && (bypass_hit || ring_hit)));
 
   a_released_frame_kept :
   assert property (i_rel_valid && acc_released_r[rel_slot] |-> frame_after(

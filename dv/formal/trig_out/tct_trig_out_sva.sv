@@ -30,14 +30,19 @@ module tct_trig_out_sva
   logic   [LATENCY_W-1:0] latency_r;
   logic   [LATENCY_W-1:0] latency_prev_r;
   frame_t                 latency_frame_r;
+  logic                   switching;
+  logic   [LATENCY_W-1:0] latency_now;
+  logic   [LATENCY_W-1:0] latency_prev_now;
+  frame_t                 latency_frame_now;
   frame_t                 since_change;
   logic   [LATENCY_W-1:0] word_latency;
 
   default clocking @(posedge i_clk);
   endclocking
 
-  // Checks stop while a commit is pending, because a changed latency may drop words
-  default disable iff (!i_rst_n || i_commit_pending);
+  // Checks stop while a commit is pending, because a changed latency may drop words. The disable
+  // condition is not sampled, so the registered copy covers the last pending cycle.
+  default disable iff (!i_rst_n || i_commit_pending || pending_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -67,8 +72,14 @@ module tct_trig_out_sva
     end
   end
 
-  assign since_change = o_trig_frame - latency_frame_r;
-  assign word_latency = since_change[FRAME_W-1] ? latency_prev_r : latency_r;
+  // Take the new value already in the cycle in which PENDING falls, because the checks resume in
+  // that cycle and the first word under the new latency can leave in it
+  assign switching = pending_r && !i_commit_pending;
+  assign latency_now = switching ? i_cfg.run.latency : latency_r;
+  assign latency_prev_now = switching ? latency_r : latency_prev_r;
+  assign latency_frame_now = switching ? i_commit_frame : latency_frame_r;
+  assign since_change = o_trig_frame - latency_frame_now;
+  assign word_latency = since_change[FRAME_W-1] ? latency_prev_now : latency_now;
 
   // Words leave in frame order, so each at most once
   a_word_once :

@@ -147,6 +147,7 @@ module tb_tct_readout;
   int body_gaps = 0;
   int start_gaps = 0;
   longint last_event_cycle = 0;
+  longint first_word_cycle = 0;
   logic [64:0] stall_word = '0;
 
   always #1 clk = ~clk;
@@ -609,6 +610,7 @@ module tb_tct_readout;
         end
       end
       if (axis_tvalid && axis_tready) begin
+        if (stream.size() == 0) first_word_cycle = cycle;
         stream.push_back(axis_tdata);
         if (axis_tlast) begin
           check_event(stream);
@@ -805,6 +807,28 @@ module tb_tct_readout;
     report("long stall");
   endtask
 
+  // Stall in mid-event until the writer is 12 frames past the reach of the index, which is still
+  // short of the accept expiring: the rows of the window are written again, and only the check
+  // against the writer keeps their new records out
+  task automatic test_row_overwrite();
+    int lost_before;
+    ready_percent = 100;
+    heavy = 1'b1;
+    drain(20000);
+    run_frames(LATENCY);
+    lost_before = lost_events;
+    accept(frame_t'(counter - LATENCY), LOSSY);
+    while (stream.size() < 3) step();
+    ready_percent = 0;
+    run_frames(INDEX_FRAMES - (LATENCY - WORD_READY_FRAMES) + 12);
+    ready_percent = 60;
+    drain(20000);
+    heavy = 1'b0;
+    check(lost_events == lost_before + 1, $sformatf(
+          "row overwrite: %0d events with DATA_LOST, expected 1", lost_events - lost_before));
+    report("row overwrite");
+  endtask
+
   // Full frames in every row and the stream always ready: from its first record on, an event
   // leaves one word a cycle
   task automatic test_full_rate();
@@ -857,6 +881,27 @@ module tb_tct_readout;
     report("wide window");
   endtask
 
+  // Accepts whose window has left the index, with the stream always ready: the header, the masks
+  // and the trailer leave with at most one idle cycle, after the header
+  task automatic test_expired_fast();
+    int lost_before;
+    ready_percent = 100;
+    drain(20000);
+    lost_before = lost_events;
+    for (int k = 0; k < 3; k++) begin
+      accept(frame_t'(counter - LATENCY - 2000 - 10 * k), EXPIRED);
+      drain(20000);
+      check(last_event_cycle - first_word_cycle <= MASK_WORDS + 2, $sformatf(
+            "expired accept: event took %0d cycles from header to trailer, at most %0d",
+            last_event_cycle - first_word_cycle,
+            MASK_WORDS + 2
+            ));
+    end
+    check(lost_events == lost_before + 3, $sformatf(
+          "expired accept: %0d events with DATA_LOST, expected 3", lost_events - lost_before));
+    report("expired accept");
+  endtask
+
   // Reset in mid-event, an accept in the first cycle after it, stale ring data never sent
   task automatic test_reset();
     frame_t start;
@@ -890,6 +935,8 @@ module tb_tct_readout;
     test_queue_full();
     test_full_rate();
     test_wide_window();
+    test_expired_fast();
+    test_row_overwrite();
     test_long_stall();
     test_reset();
 

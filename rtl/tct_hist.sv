@@ -37,13 +37,10 @@ module tct_hist
                                                        input logic [HIST_SHIFT_W-1:0] shift);
     sum_t shifted;
     shifted = energy >> shift;
-    if (shifted > SUM_W'(HIST_BINS - 1)) begin
-      return HIST_BIN_W'(HIST_BINS - 1);
-    end
-    return shifted[HIST_BIN_W-1:0];
+    return (shifted > SUM_W'(HIST_BINS - 1)) ? HIST_BIN_W'(HIST_BINS - 1) : shifted[HIST_BIN_W-1:0];
   endfunction
 
-  // Word index of an address inside a counter block, and whether it lies in the block
+  // Address inside a counter block
   function automatic logic block_hit(input logic [APB_ADDR_W-1:0] addr,
                                      input logic [APB_ADDR_W-1:0] base, input int words);
     logic [APB_ADDR_W:0] offset;
@@ -57,9 +54,8 @@ module tct_hist
   cfg_hist_t                                       active_r;
 
   // Binned clusters
-  logic      [MAX_CLUSTERS-1:0]                    rate_valid_r;
+  logic      [MAX_CLUSTERS-1:0]                    slot_valid_r;
   logic      [MAX_CLUSTERS-1:0][       XTAL_W-1:0] crystal_r;
-  logic      [MAX_CLUSTERS-1:0]                    energy_valid_r;
   logic      [MAX_CLUSTERS-1:0]                    keep_active_r;
   logic      [MAX_CLUSTERS-1:0]                    keep_pending_r;
   logic      [MAX_CLUSTERS-1:0][   HIST_BIN_W-1:0] bin_active_r;
@@ -121,14 +117,12 @@ module tct_hist
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rate_valid_r   <= '0;
-      energy_valid_r <= '0;
-      use_pending_r  <= 1'b0;
+      slot_valid_r  <= '0;
+      use_pending_r <= 1'b0;
     end else begin
       use_pending_r <= switch_now;
       for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-        rate_valid_r[slot]   <= i_valid && i_cluster_valid[slot];
-        energy_valid_r[slot] <= i_valid && i_cluster_valid[slot];
+        slot_valid_r[slot] <= i_valid && i_cluster_valid[slot];
       end
     end
   end
@@ -147,7 +141,7 @@ module tct_hist
   // takes at most one of them, while an energy bin can take all four.
   always_comb begin
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-      energy_take[slot] = energy_valid_r[slot]
+      energy_take[slot] = slot_valid_r[slot]
           && (use_pending_r ? keep_pending_r[slot] : keep_active_r[slot]);
       bin[slot] = use_pending_r ? bin_pending_r[slot] : bin_active_r[slot];
     end
@@ -158,7 +152,7 @@ module tct_hist
     energy_incr = '0;
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
       for (int xtal = 0; xtal < NUM_XTALS; xtal++) begin
-        if (rate_valid_r[slot] && crystal_r[slot] == XTAL_W'(xtal)) begin
+        if (slot_valid_r[slot] && crystal_r[slot] == XTAL_W'(xtal)) begin
           rate_incr[xtal] = 1'b1;
         end
       end
@@ -227,7 +221,7 @@ module tct_hist
   for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_distinct
     for (genvar other = slot + 1; other < MAX_CLUSTERS; other++) begin : g_other
       a_distinct_crystals :
-      assert property (rate_valid_r[slot] && rate_valid_r[other] |->
+      assert property (slot_valid_r[slot] && slot_valid_r[other] |->
           crystal_r[slot] != crystal_r[other]);
     end
   end
@@ -236,8 +230,8 @@ module tct_hist
   for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_gap
     for (genvar other = 0; other < MAX_CLUSTERS; other++) begin : g_other
       a_crystal_gap :
-      assert property (rate_valid_r[slot] && $past(
-          rate_valid_r[other]
+      assert property (slot_valid_r[slot] && $past(
+          slot_valid_r[other]
       ) |-> crystal_r[slot] != $past(
           crystal_r[other]
       ));

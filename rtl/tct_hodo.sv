@@ -49,7 +49,6 @@ module tct_hodo
   // evaluated frame is still in place when its clusters arrive.
   localparam int RING_FRAMES = 128;
   localparam int RING_W = $clog2(RING_FRAMES);
-  localparam int RING_DATA_W = FRAME_W + NUM_TILES;
 
   localparam cfg_hodo_t HODO_RESET = '{hit_threshold: '0, tile_threshold: '0, persist: '0};
 
@@ -97,9 +96,6 @@ module tct_hodo
   logic        [  HIT_HISTORY-1:0][NUM_TILES-1:0] hist_hit_r;
 
   // Persistent hits per frame
-  logic        [  RING_DATA_W-1:0]                ring_wdata;
-  logic        [  RING_DATA_W-1:0]                ring_rdata;
-  frame_t                                         ring_tag;
   logic        [    NUM_TILES-1:0]                ring_tiles;
 
   // Tables
@@ -284,21 +280,19 @@ module tct_hodo
   end
 
   // Store the persistent hits of each released frame
-  // Clusters come only for released frames, so every lookup finds its own entry. The frame tag is
-  // kept for the assertion that checks this.
-  assign ring_wdata = {r2_frame_r, persistent};
-
+  // Clusters come only for released frames, so every lookup finds its own entry, which an
+  // assertion checks against a copy of the frame numbers kept in simulation only.
   tct_ram_1r1w #(
       .DEPTH(RING_FRAMES),
-      .WIDTH(RING_DATA_W)
+      .WIDTH(NUM_TILES)
   ) u_ring (
       .i_clk  (i_clk),
       .i_we   (r2_valid_r),
       .i_waddr(r2_frame_r[RING_W-1:0]),
-      .i_wdata(ring_wdata),
+      .i_wdata(persistent),
       .i_re   (i_valid),
       .i_raddr(i_frame[RING_W-1:0]),
-      .o_rdata(ring_rdata)
+      .o_rdata(ring_tiles)
   );
 
   // Write the shadow tables
@@ -396,9 +390,6 @@ module tct_hodo
   end
 
   // Stage 2, pick the half and form the tile pairs and X ranges
-  assign ring_tag   = ring_rdata[NUM_TILES+:FRAME_W];
-  assign ring_tiles = ring_rdata[NUM_TILES-1:0];
-
   always_comb begin
     if (c1_top_r) begin
       layer1 = ring_tiles[2*TILES+:TILES];
@@ -516,8 +507,20 @@ module tct_hodo
   assert property (i_tbl_we |-> !i_commit_pending);
 
   // Every cluster frame was released and is still in the ring
+  frame_t ring_frame_r[RING_FRAMES];
+  frame_t ring_read_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (r2_valid_r) begin
+      ring_frame_r[r2_frame_r[RING_W-1:0]] <= r2_frame_r;
+    end
+    if (i_valid) begin
+      ring_read_frame_r <= ring_frame_r[i_frame[RING_W-1:0]];
+    end
+  end
+
   a_ring_frame :
-  assert property (c1_valid_r |-> ring_tag == c1_frame_r);
+  assert property (c1_valid_r |-> ring_read_frame_r == c1_frame_r);
 
   // Outputs
   a_fixed_latency :

@@ -35,6 +35,7 @@ module tct_mult_calib
   localparam int COUNT_W = $clog2(MAX_CLUSTERS + 1);
   localparam int MULT_FRAMES = 16;
   localparam int MULT_SLOT_W = $clog2(MULT_FRAMES);
+  localparam int MULT_TAG_W = FRAME_W - MULT_SLOT_W;
   localparam int COSMIC_MAX = 256;
   localparam logic [PULSER_W-1:0] LFSR_TAPS = 32'h8020_0003;
   localparam logic [PULSER_W-1:0] LFSR_SEED = 32'h0000_0001;
@@ -54,12 +55,7 @@ module tct_mult_calib
     logic cosmic_bottom;
   } release_bits_t;
 
-  typedef struct packed {
-    frame_t        frame;
-    release_bits_t bits;
-  } release_entry_t;
-
-  localparam int RING_DATA_W = $bits(release_entry_t);
+  localparam int RING_DATA_W = $bits(release_bits_t);
 
   // Cluster-side configuration
   typedef struct packed {
@@ -110,131 +106,133 @@ module tct_mult_calib
   endfunction
 
   // Release side
-  logic                                              rel_switched_r;
-  logic                                              rel_switch;
-  cfg_calib_t                                        rel_active_r;
-  cfg_calib_t                                        rel_cfg;
-  logic                                              r0_valid_r;
-  frame_t                                            r0_frame_r;
-  logic           [        NUM_AUX-1:0][  RAW_W-1:0] r0_aux_r;
-  logic                                              r0_err_r;
+  logic                                                rel_switched_r;
+  logic                                                rel_switch;
+  cfg_calib_t                                          rel_active_r;
+  cfg_calib_t                                          rel_cfg;
+  logic                                                r0_valid_r;
+  frame_t                                              r0_frame_r;
+  logic          [        NUM_AUX-1:0][     RAW_W-1:0] r0_aux_r;
+  logic                                                r0_err_r;
   // The hodoscope enables of this copy are not used, because the cluster side takes its own
   /* verilator lint_off UNUSEDSIGNAL */
-  cfg_calib_t                                        r0_cfg_r;
+  cfg_calib_t                                          r0_cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [         PULSER_W:0]              phase_sum;
-  logic           [       PULSER_W-1:0]              phase_r;
-  logic           [       PULSER_W-1:0]              lfsr_r;
+  logic          [         PULSER_W:0]                 phase_sum;
+  logic          [       PULSER_W-1:0]                 phase_r;
+  logic          [       PULSER_W-1:0]                 lfsr_r;
 
-  logic                                              r1_valid_r;
-  frame_t                                            r1_frame_r;
-  logic                                              r1_err_r;
-  logic                                              r1_led_r;
-  logic                                              r1_top_pass_r;
-  logic                                              r1_bottom_pass_r;
-  logic                                              r1_top_enable_r;
-  logic                                              r1_bottom_enable_r;
-  logic           [COSMIC_WINDOW_W-1:0]              r1_window_r;
-  logic                                              r1_pulser_enable_r;
-  logic                                              r1_pulser_random_r;
-  logic           [       PULSER_W-1:0]              r1_step_r;
-  logic                                              r1_carry_r;
-  frame_t                                            top_age;
-  frame_t                                            bottom_age;
+  logic                                                r1_valid_r;
+  frame_t                                              r1_frame_r;
+  logic                                                r1_err_r;
+  logic                                                r1_led_r;
+  logic                                                r1_top_pass_r;
+  logic                                                r1_bottom_pass_r;
+  logic                                                r1_top_enable_r;
+  logic                                                r1_bottom_enable_r;
+  logic          [COSMIC_WINDOW_W-1:0]                 r1_window_r;
+  logic                                                r1_pulser_enable_r;
+  logic                                                r1_pulser_random_r;
+  logic          [       PULSER_W-1:0]                 r1_step_r;
+  logic                                                r1_carry_r;
+  frame_t                                              top_age;
+  frame_t                                              bottom_age;
 
-  logic                                              last_top_valid_r;
-  frame_t                                            last_top_frame_r;
-  logic                                              last_bottom_valid_r;
-  frame_t                                            last_bottom_frame_r;
+  logic                                                last_top_valid_r;
+  frame_t                                              last_top_frame_r;
+  logic                                                last_bottom_valid_r;
+  frame_t                                              last_bottom_frame_r;
 
-  logic                                              r2_valid_r;
-  frame_t                                            r2_frame_r;
-  logic                                              r2_err_r;
-  logic                                              r2_led_r;
-  logic                                              r2_top_pass_r;
-  logic                                              r2_bottom_pass_r;
-  logic                                              r2_top_enable_r;
-  logic                                              r2_bottom_enable_r;
-  logic           [COSMIC_WINDOW_W-1:0]              r2_window_r;
-  logic                                              r2_pulser_r;
-  logic                                              r2_top_known_r;
-  logic                                              r2_bottom_known_r;
-  frame_t                                            r2_top_age_r;
-  frame_t                                            r2_bottom_age_r;
-  logic                                              recent_top;
-  logic                                              recent_bottom;
-  logic                                              cosmic;
-  release_entry_t                                    ring_wentry;
+  logic                                                r2_valid_r;
+  frame_t                                              r2_frame_r;
+  logic                                                r2_err_r;
+  logic                                                r2_led_r;
+  logic                                                r2_top_pass_r;
+  logic                                                r2_bottom_pass_r;
+  logic                                                r2_top_enable_r;
+  logic                                                r2_bottom_enable_r;
+  logic          [COSMIC_WINDOW_W-1:0]                 r2_window_r;
+  logic                                                r2_pulser_r;
+  logic                                                r2_top_known_r;
+  logic                                                r2_bottom_known_r;
+  frame_t                                              r2_top_age_r;
+  frame_t                                              r2_bottom_age_r;
+  logic                                                recent_top;
+  logic                                                recent_bottom;
+  logic                                                cosmic;
+  release_bits_t                                       ring_wentry;
 
   // Release ring
-  logic           [    RING_DATA_W-1:0]              ring_rdata;
+  logic          [    RING_DATA_W-1:0]                 ring_rdata;
 
   // Cluster side
-  logic                                              cl_switched_r;
-  logic                                              cl_switch;
-  cluster_cfg_t                                      cl_active_r;
-  cluster_cfg_t                                      cl_cfg;
-  logic           [   MAX_CLUSTERS-1:0]              cluster_pass;
-  logic                                              k0_valid_r;
-  logic                                              k0_top_r;
-  frame_t                                            k0_frame_r;
-  logic           [   MAX_CLUSTERS-1:0]              k0_cluster_valid_r;
-  sum_t           [   MAX_CLUSTERS-1:0]              k0_energy_r;
-  logic           [   MAX_CLUSTERS-1:0][ NHIT_W-1:0] k0_nhits_r;
-  logic           [    HODO_LAYERS-1:0]              k0_layer_r;
-  cluster_cfg_t                                      k0_cfg_r;
-  logic           [        COUNT_W-1:0]              cluster_count;
+  logic                                                cl_switched_r;
+  logic                                                cl_switch;
+  cluster_cfg_t                                        cl_active_r;
+  cluster_cfg_t                                        cl_cfg;
+  logic          [   MAX_CLUSTERS-1:0]                 cluster_pass;
+  logic                                                k0_valid_r;
+  logic                                                k0_top_r;
+  frame_t                                              k0_frame_r;
+  logic          [   MAX_CLUSTERS-1:0]                 k0_cluster_valid_r;
+  sum_t          [   MAX_CLUSTERS-1:0]                 k0_energy_r;
+  logic          [   MAX_CLUSTERS-1:0][    NHIT_W-1:0] k0_nhits_r;
+  logic          [    HODO_LAYERS-1:0]                 k0_layer_r;
+  cluster_cfg_t                                        k0_cfg_r;
+  logic          [        COUNT_W-1:0]                 cluster_count;
 
-  logic                                              k1_valid_r;
-  logic                                              k1_top_r;
-  frame_t                                            k1_frame_r;
-  logic           [        COUNT_W-1:0]              k1_count_r;
-  logic           [    HODO_LAYERS-1:0]              k1_layer_r;
-  cluster_cfg_t                                      k1_cfg_r;
+  logic                                                k1_valid_r;
+  logic                                                k1_top_r;
+  frame_t                                              k1_frame_r;
+  logic          [        COUNT_W-1:0]                 k1_count_r;
+  logic          [    HODO_LAYERS-1:0]                 k1_layer_r;
+  cluster_cfg_t                                        k1_cfg_r;
 
-  logic           [        COUNT_W-1:0]              top_count_r;
-  logic           [    HODO_LAYERS-1:0]              top_layer_r;
-  release_entry_t                                    top_entry_r;
+  logic          [        COUNT_W-1:0]                 top_count_r;
+  logic          [    HODO_LAYERS-1:0]                 top_layer_r;
+  release_bits_t                                       top_entry_r;
 
-  logic                                              k2_valid_r;
-  frame_t                                            k2_frame_r;
-  logic           [        COUNT_W-1:0]              k2_top_count_r;
-  logic           [        COUNT_W-1:0]              k2_bottom_count_r;
-  logic                                              k2_hodo_top_r;
-  logic                                              k2_hodo_bottom_r;
-  frame_t                                            k2_entry_frame_r;
-  release_bits_t                                     k2_bits_r;
-  cluster_cfg_t                                      k2_cfg_r;
+  logic                                                k2_valid_r;
+  frame_t                                              k2_frame_r;
+  logic          [        COUNT_W-1:0]                 k2_top_count_r;
+  logic          [        COUNT_W-1:0]                 k2_bottom_count_r;
+  logic                                                k2_hodo_top_r;
+  logic                                                k2_hodo_bottom_r;
+  release_bits_t                                       k2_bits_r;
+  cluster_cfg_t                                        k2_cfg_r;
+  logic          [    MULT_FRAMES-1:1]                 k2_recent_r;
 
-  logic           [    MULT_FRAMES-1:0]              hist_valid_r;
-  frame_t         [    MULT_FRAMES-1:0]              hist_frame_r;
-  logic           [    MULT_FRAMES-1:0][COUNT_W-1:0] hist_top_r;
-  logic           [    MULT_FRAMES-1:0][COUNT_W-1:0] hist_bottom_r;
+  logic          [    MULT_FRAMES-1:0]                 hist_valid_r;
+  logic          [    MULT_FRAMES-1:0][MULT_TAG_W-1:0] hist_tag_r;
+  logic          [     MULT_TAG_W-1:0]                 frame_upper;
+  logic          [     MULT_TAG_W-1:0]                 frame_upper_before;
+  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] hist_top_r;
+  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] hist_bottom_r;
 
-  logic                                              k3_valid_r;
-  frame_t                                            k3_frame_r;
-  logic           [    MULT_FRAMES-1:0][COUNT_W-1:0] k3_top_r;
-  logic           [    MULT_FRAMES-1:0][COUNT_W-1:0] k3_bottom_r;
-  logic                                              k3_hodo_top_r;
-  logic                                              k3_hodo_bottom_r;
-  release_bits_t                                     k3_bits_r;
-  cluster_cfg_t                                      k3_cfg_r;
-  logic           [    MULT_HALF_W-1:0]              top_sum;
-  logic           [    MULT_HALF_W-1:0]              bottom_sum;
+  logic                                                k3_valid_r;
+  frame_t                                              k3_frame_r;
+  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] k3_top_r;
+  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] k3_bottom_r;
+  logic                                                k3_hodo_top_r;
+  logic                                                k3_hodo_bottom_r;
+  release_bits_t                                       k3_bits_r;
+  cluster_cfg_t                                        k3_cfg_r;
+  logic          [    MULT_HALF_W-1:0]                 top_sum;
+  logic          [    MULT_HALF_W-1:0]                 bottom_sum;
 
-  logic                                              k4_valid_r;
-  frame_t                                            k4_frame_r;
-  logic           [    MULT_HALF_W-1:0]              k4_top_sum_r;
-  logic           [    MULT_HALF_W-1:0]              k4_bottom_sum_r;
-  logic                                              k4_hodo_top_r;
-  logic                                              k4_hodo_bottom_r;
-  release_bits_t                                     k4_bits_r;
-  cluster_cfg_t                                      k4_cfg_r;
-  logic           [   MULT_TOTAL_W-1:0]              total_sum;
-  logic                                              mult_fire;
-  calib_fire_t                                       calib_fire;
-  calib_flags_t                                      calib_flags;
-  logic                                              align_err;
+  logic                                                k4_valid_r;
+  frame_t                                              k4_frame_r;
+  logic          [    MULT_HALF_W-1:0]                 k4_top_sum_r;
+  logic          [    MULT_HALF_W-1:0]                 k4_bottom_sum_r;
+  logic                                                k4_hodo_top_r;
+  logic                                                k4_hodo_bottom_r;
+  release_bits_t                                       k4_bits_r;
+  cluster_cfg_t                                        k4_cfg_r;
+  logic          [   MULT_TOTAL_W-1:0]                 total_sum;
+  logic                                                mult_fire;
+  calib_fire_t                                         calib_fire;
+  calib_flags_t                                        calib_flags;
+  logic                                                align_err;
 
   // Switch at the release of the first frame at or after C
   assign rel_switch = i_rel_valid && i_commit_pending && !rel_switched_r && frame_reached(
@@ -386,16 +384,15 @@ module tct_mult_calib
   end
 
   // Store the release decisions until the clusters of the frame arrive
-  // Clusters come only for released frames, so every lookup finds its own entry. The frame tag is
-  // kept for the assertion that checks this.
+  // Clusters come only for released frames, so every lookup finds its own entry, which an
+  // assertion checks against a copy of the frame numbers kept in simulation only.
   always_comb begin
-    ring_wentry.frame              = r2_frame_r;
-    ring_wentry.bits.align_err     = r2_err_r;
-    ring_wentry.bits.led           = r2_led_r;
-    ring_wentry.bits.cosmic        = cosmic;
-    ring_wentry.bits.pulser        = r2_pulser_r;
-    ring_wentry.bits.cosmic_top    = r2_top_pass_r;
-    ring_wentry.bits.cosmic_bottom = r2_bottom_pass_r;
+    ring_wentry.align_err     = r2_err_r;
+    ring_wentry.led           = r2_led_r;
+    ring_wentry.cosmic        = cosmic;
+    ring_wentry.pulser        = r2_pulser_r;
+    ring_wentry.cosmic_top    = r2_top_pass_r;
+    ring_wentry.cosmic_bottom = r2_bottom_pass_r;
   end
 
   tct_ram_1r1w #(
@@ -492,7 +489,7 @@ module tct_mult_calib
     if (k1_valid_r && k1_top_r) begin
       top_count_r <= k1_count_r;
       top_layer_r <= k1_layer_r;
-      top_entry_r <= release_entry_t'(ring_rdata);
+      top_entry_r <= release_bits_t'(ring_rdata);
     end
   end
 
@@ -511,28 +508,39 @@ module tct_mult_calib
     k2_bottom_count_r <= k1_count_r;
     k2_hodo_top_r     <= top_layer_r == '1;
     k2_hodo_bottom_r  <= k1_layer_r == '1;
-    k2_entry_frame_r  <= top_entry_r.frame;
-    k2_bits_r         <= top_entry_r.bits;
+    k2_bits_r         <= top_entry_r;
     k2_cfg_r          <= k1_cfg_r;
   end
 
-  // Take the counts of the earlier frames inside the window
+  // Find the earlier frames inside the window a stage ahead, to keep the tag compares off the
+  // path of the sums
+  // An entry sits at its frame modulo 16, so only the upper frame bits are kept and compared,
+  // against the upper bits of this frame or of the one 16 frames earlier.
   // The frame itself always counts and the history ends 15 frames back, so windows of 0 and of
   // more than 16 frames act as 1 and 16 without a clamp of their own.
+  assign frame_upper = k1_frame_r[FRAME_W-1:MULT_SLOT_W];
+  assign frame_upper_before = frame_upper - MULT_TAG_W'(1);
 
+  always_ff @(posedge i_clk) begin
+    for (int age = 1; age < MULT_FRAMES; age++) begin
+      logic [MULT_SLOT_W-1:0] slot;
+      logic                   wrapped;
+      slot = k1_frame_r[MULT_SLOT_W-1:0] - MULT_SLOT_W'(age);
+      wrapped = k1_frame_r[MULT_SLOT_W-1:0] < MULT_SLOT_W'(age);
+      k2_recent_r[age] <= (MULT_WINDOW_W'(age) < k1_cfg_r.mult.window) && hist_valid_r[slot]
+          && (hist_tag_r[slot] == (wrapped ? frame_upper_before : frame_upper));
+    end
+  end
+
+  // Take the counts of those frames
   always_ff @(posedge i_clk) begin
     k3_top_r[0]    <= k2_top_count_r;
     k3_bottom_r[0] <= k2_bottom_count_r;
     for (int age = 1; age < MULT_FRAMES; age++) begin
-      frame_t                   earlier;
-      logic   [MULT_SLOT_W-1:0] slot;
-      logic                     in_window;
-      earlier = k2_frame_r - FRAME_W'(age);
-      slot = earlier[MULT_SLOT_W-1:0];
-      in_window = (MULT_WINDOW_W'(age) < k2_cfg_r.mult.window) && hist_valid_r[slot]
-          && (hist_frame_r[slot] == earlier);
-      k3_top_r[age]    <= in_window ? hist_top_r[slot] : '0;
-      k3_bottom_r[age] <= in_window ? hist_bottom_r[slot] : '0;
+      logic [MULT_SLOT_W-1:0] slot;
+      slot = k2_frame_r[MULT_SLOT_W-1:0] - MULT_SLOT_W'(age);
+      k3_top_r[age]    <= k2_recent_r[age] ? hist_top_r[slot] : '0;
+      k3_bottom_r[age] <= k2_recent_r[age] ? hist_bottom_r[slot] : '0;
     end
   end
 
@@ -546,7 +554,7 @@ module tct_mult_calib
 
   always_ff @(posedge i_clk) begin
     if (k2_valid_r) begin
-      hist_frame_r[k2_frame_r[MULT_SLOT_W-1:0]]  <= k2_frame_r;
+      hist_tag_r[k2_frame_r[MULT_SLOT_W-1:0]]    <= k2_frame_r[FRAME_W-1:MULT_SLOT_W];
       hist_top_r[k2_frame_r[MULT_SLOT_W-1:0]]    <= k2_top_count_r;
       hist_bottom_r[k2_frame_r[MULT_SLOT_W-1:0]] <= k2_bottom_count_r;
     end
@@ -658,8 +666,20 @@ module tct_mult_calib
   assert property (i_valid && !i_top |-> $past(i_valid && i_top));
 
   // Every evaluated frame was released since reset and is still in the ring
+  frame_t ring_frame_r[RING_FRAMES];
+  frame_t ring_read_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (r2_valid_r) begin
+      ring_frame_r[r2_frame_r[RING_W-1:0]] <= r2_frame_r;
+    end
+    if (k0_valid_r && k0_top_r) begin
+      ring_read_frame_r <= ring_frame_r[k0_frame_r[RING_W-1:0]];
+    end
+  end
+
   a_release_found :
-  assert property (k2_valid_r |-> k2_entry_frame_r == k2_frame_r);
+  assert property (k1_valid_r && k1_top_r |-> ring_read_frame_r == k1_frame_r);
 
   // The LFSR never reaches its lock-up state
   a_lfsr_nonzero :

@@ -12,11 +12,14 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv --top tct_commit_check
+read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv --top tct_commit_check
 prep -top tct_commit_check
 
 [files]
 ../../../rtl/tct_pkg.sv
+../../../rtl/tct_trig_scaler.sv
+../../../rtl/tct_csr_shadow.sv
+../../../rtl/tct_csr_sources.sv
 ../../../rtl/tct_csr.sv
 ../../../rtl/tct_seed_history.sv
 ../../../rtl/tct_seed_time.sv

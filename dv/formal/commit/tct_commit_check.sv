@@ -21,59 +21,59 @@ module tct_commit_check
   localparam energy_t THRESHOLD_RESET = E_W'(100);
   localparam logic [K_W-1:0] WINDOW_RESET = K_W'(4);
 
-  logic                        started_r = 1'b0;
-  logic                        phase_r;
-  logic                        synced_r;
-  frame_t                      sync_frame_r;
-  frame_t                      next_r;
-  logic                        skip_allowed_r;
-  logic                        rel_valid;
-  frame_t                      rel_frame;
-  frame_t                      rel_next;
-  frame_t                      rel_lag;
-  logic                        unit_rel_valid_r;
-  frame_t                      unit_rel_frame_r;
-  logic                        setup_r;
-  logic                        write_r;
-  logic       [APB_ADDR_W-1:0] addr_r;
-  logic       [APB_DATA_W-1:0] wdata_r;
-  logic       [           3:0] strb_r;
+  logic                         started_r = 1'b0;
+  logic                         phase_r;
+  logic                         synced_r;
+  frame_t                       sync_frame_r;
+  frame_t                       next_r;
+  logic                         skip_allowed_r;
+  logic                         rel_valid;
+  frame_t                       rel_frame;
+  frame_t                       rel_next;
+  frame_t                       rel_lag;
+  logic                         unit_rel_valid_r;
+  frame_t                       unit_rel_frame_r;
+  logic                         setup_r;
+  logic                         write_r;
+  logic       [ APB_ADDR_W-1:0] addr_r;
+  logic       [ APB_DATA_W-1:0] wdata_r;
+  logic       [            3:0] strb_r;
 
-  logic       [APB_DATA_W-1:0] prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
-  cfg_t                        cfg;
-  logic                        pending;
-  frame_t                      commit_frame;
-  logic                        out_enable;
-  logic                        tbl_we;
-  logic       [          10:0] tbl_addr;
-  logic       [APB_DATA_W-1:0] tbl_wdata;
-  logic       [          10:0] tbl_raddr;
-  logic                        mon_snapshot;
-  logic                        mon_clear;
-  logic       [APB_ADDR_W-1:0] mon_addr;
+  logic       [ APB_DATA_W-1:0] prdata;
+  logic                         pready;
+  logic                         pslverr;
+  logic                         irq;
+  cfg_t                         cfg;
+  logic                         pending;
+  frame_t                       commit_frame;
+  logic                         out_enable;
+  logic                         tbl_we;
+  logic       [TBL_INDEX_W-1:0] tbl_addr;
+  logic       [ APB_DATA_W-1:0] tbl_wdata;
+  logic       [TBL_INDEX_W-1:0] tbl_raddr;
+  logic                         mon_snapshot;
+  logic                         mon_clear;
+  logic       [ APB_ADDR_W-1:0] mon_addr;
 
-  logic                        seed_valid;
-  frame_t                      seed_frame;
-  logic                        seed_top;
-  logic       [HALF_XTALS-1:0] seed_map;
-  seed_data_t [HALF_XTALS-1:0] seed_data;
-  logic                        seed_err;
+  logic                         seed_valid;
+  frame_t                       seed_frame;
+  logic                         seed_top;
+  logic       [ HALF_XTALS-1:0] seed_map;
+  seed_data_t [ HALF_XTALS-1:0] seed_data;
+  logic                         seed_err;
 
-  logic                        pending_r;
-  logic                        waiting_r;
-  frame_t                      model_frame_r;
-  energy_t                     new_threshold_r;
-  logic       [       K_W-1:0] new_window_r;
-  energy_t                     threshold_r;
-  logic       [       K_W-1:0] window_r;
-  frame_t                      candidate;
-  frame_t                      since_commit;
-  logic                        takes_new;
-  energy_t                     expected_threshold;
-  logic       [       K_W-1:0] expected_window;
+  logic                         pending_r;
+  logic                         waiting_r;
+  frame_t                       model_frame_r;
+  energy_t                      new_threshold_r;
+  logic       [        K_W-1:0] new_window_r;
+  energy_t                      threshold_r;
+  logic       [        K_W-1:0] window_r;
+  frame_t                       candidate;
+  frame_t                       since_commit;
+  logic                         takes_new;
+  energy_t                      expected_threshold;
+  logic       [        K_W-1:0] expected_window;
 
   tct_csr u_csr (
       .i_clk           (i_clk),
@@ -105,6 +105,8 @@ module tct_commit_check
       .i_evt_late      (1'b0),
       .i_evt_l1a_drop  (1'b0),
       .i_evt_trunc     (1'b0),
+      .i_src_valid     (1'b0),
+      .i_src           ('0),
       .o_cfg           (cfg),
       .o_commit_pending(pending),
       .o_commit_frame  (commit_frame),
@@ -115,7 +117,8 @@ module tct_commit_check
       .o_tbl_raddr     (tbl_raddr),
       .o_mon_snapshot  (mon_snapshot),
       .o_mon_clear     (mon_clear),
-      .o_mon_addr      (mon_addr)
+      .o_mon_addr      (mon_addr),
+      .o_mon_read      ()
   );
 
   // The seed finder sees each release one cycle late, as the link receiver delivers it

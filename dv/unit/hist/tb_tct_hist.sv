@@ -165,6 +165,14 @@ module tb_tct_hist;
   int transfers_checked = 0;
   int source_percent = 30;
   int pending_peak = 0;
+
+  // Shadow registers as the register table gives them: field mask and current value
+  logic [APB_DATA_W-1:0] register_mask[logic [APB_ADDR_W-1:0]];
+  logic [APB_DATA_W-1:0] register_value[logic [APB_ADDR_W-1:0]];
+  logic commit_pending_model = 1'b0;
+  transfer_t last_transfer;
+  logic last_transfer_ok = 1'b0;
+  longint last_transfer_cycle = -10;
   int rate_peak = 0;
 
   int passed = 0;
@@ -312,13 +320,105 @@ module tb_tct_hist;
     return addr >= base && int'(addr - base) < 4 * words;
   endfunction
 
+  function automatic void add_register(int addr, int width, logic [APB_DATA_W-1:0] reset_value,
+                                       logic [APB_DATA_W-1:0] mask = '0);
+    register_mask[APB_ADDR_W'(addr)]  = (mask != '0) ? mask : APB_DATA_W'((64'd1 << width) - 1);
+    register_value[APB_ADDR_W'(addr)] = reset_value;
+  endfunction
+
+  // Every shadow register with its reset value, typed from the register table
+  function automatic void reset_registers();
+    register_mask.delete();
+    register_value.delete();
+    add_register('h1000, 7, 48);
+    add_register('h1004, 11, 256);
+    add_register('h1008, 7, 1);
+    add_register('h100C, 13, 100);
+    add_register('h1010, 3, 4);
+    add_register('h1020, 5, 2);
+    add_register('h1024, 5, 2);
+    add_register('h1028, 12, 4095);
+    add_register('h1030, 13, 0);
+    add_register('h1034, 14, 0);
+    add_register('h1038, 3, 0);
+    add_register('h1040, 1, 0);
+    add_register('h1044, 17, 0);
+    add_register('h1048, 17, 'h1FFFF);
+    add_register('h104C, 4, 0);
+    add_register('h1050, 5, 1);
+    add_register('h1054, 0, 0, 32'h00FF_7F7F);
+    add_register('h1060, 7, 0);
+    add_register('h1064, 16, 0);
+    add_register('h1068, 16, 0);
+    add_register('h106C, 9, 0);
+    add_register('h1070, 32, 0);
+    add_register('h1080, 0, 5, 32'h1F | (((32'd1 << XTAL_W) - 1) << 16));
+    for (int i = 0; i < NUM_SINGLES; i++) begin
+      add_register('h1100 + 'h40 * i, 7, 0);
+      add_register('h1104 + 'h40 * i, 17, 0);
+      add_register('h1108 + 'h40 * i, 17, 'h1FFFF);
+      add_register('h110C + 'h40 * i, 4, 0);
+      add_register('h1110 + 'h40 * i, 6, 'h20);
+      for (int n = 0; n < 4; n++) begin
+        add_register('h1114 + 'h40 * i + 4 * n, 32, 0);
+      end
+    end
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      add_register('h1200 + 'h40 * i, 5, 0);
+      add_register('h1204 + 'h40 * i, 17, 0);
+      add_register('h1208 + 'h40 * i, 17, 'h1FFFF);
+      add_register('h120C + 'h40 * i, 4, 0);
+      add_register('h1210 + 'h40 * i, 18, 0);
+      add_register('h1214 + 'h40 * i, 18, 'h3FFFF);
+      add_register('h1218 + 'h40 * i, 17, 'h1FFFF);
+      add_register('h121C + 'h40 * i, 16, 0);
+      add_register('h1220 + 'h40 * i, 17, 0);
+      add_register('h1224 + 'h40 * i, 16, 'hFFFF);
+      add_register('h1228 + 'h40 * i, 3, 4);
+    end
+    for (int b = 0; b < TRIG_BITS; b++) begin
+      add_register('h1400 + 4 * b, 5, 31);
+      add_register('h1480 + 4 * b, 16, 0);
+    end
+  endfunction
+
+  // Entries of the table window that are in the map
+  function automatic logic table_mapped(logic [APB_ADDR_W-1:0] addr);
+    return in_block(addr, 16'h4000, NUM_CAL_ENTRIES) || in_block(addr, 16'h6000, COLS) ||
+        in_block(addr, 16'h6200, ROWS) || in_block(addr, 16'h6400, 2 * TILES) ||
+        in_block(addr, 16'h6600, 4 * TILES);
+  endfunction
+
   // Expected outcome of a transfer, taken in its setup cycle
   function automatic void expect_transfer(transfer_t request);
+    logic follows_write;
     apb_expected = '0;
     apb_error_expected = 1'b0;
     apb_waits_expected = 0;
+    follows_write = last_transfer_ok && last_transfer.write && last_transfer.addr == request.addr
+        && last_transfer_cycle == cycle - 1;
     if (request.addr[1:0] != 2'b00) begin
       apb_error_expected = 1'b1;
+    end else if (register_mask.exists(request.addr)) begin
+      if (request.write) begin
+        apb_error_expected = commit_pending_model;
+        if (!commit_pending_model) begin
+          register_value[request.addr] = request.data & register_mask[request.addr];
+        end
+      end else begin
+        apb_expected = register_value[request.addr];
+      end
+    end else if (table_mapped(request.addr)) begin
+      apb_error_expected = request.write && commit_pending_model;
+      // No unit answers the table bus here, so only a read that follows its own write has data
+      if (!request.write && follows_write) begin
+        apb_expected = last_transfer.data;
+      end
+    end else if (request.addr == REG_COMMIT) begin
+      apb_error_expected = request.write && request.data[0] && commit_pending_model;
+      if (request.write && request.data[0]) begin
+        commit_pending_model = 1'b1;
+      end
     end else if (in_block(
             request.addr, MON_HIST_RATE_BASE, NUM_XTALS
         ) || in_block(
@@ -383,6 +483,9 @@ module tb_tct_hist;
       monitor_events[apply] = '{snapshot: pwdata[0], clear: pwdata[1]};
     end
     transfers_checked++;
+    last_transfer = transfer;
+    last_transfer_ok = !apb_error_expected;
+    last_transfer_cycle = cycle;
     apb_state = 0;
   endfunction
 
@@ -518,6 +621,9 @@ module tb_tct_hist;
     if (!rst_n) begin
       ref_active   = cfg_reset().hist;
       ref_switched = 1'b0;
+      reset_registers();
+      commit_pending_model = 1'b0;
+      last_transfer_ok = 1'b0;
     end
     reference_step();
 
@@ -752,6 +858,65 @@ module tb_tct_hist;
     queue_reads(200);
     run_transfers();
     $display("register block: %0d transfers checked, %0d passed, %0d failed so far",
+             transfers_checked, passed, failed);
+
+    // Every shadow register: reset value, then values through its field mask
+    begin
+      logic [APB_ADDR_W-1:0] addrs[$];
+      int gaps[$];
+      foreach (register_mask[addr]) addrs.push_back(addr);
+      foreach (addrs[i]) queue_transfer(1'b0, addrs[i]);
+      foreach (addrs[i]) begin
+        queue_transfer(1'b1, addrs[i], $urandom());
+        queue_transfer(1'b0, addrs[i]);
+      end
+      foreach (addrs[i]) begin
+        queue_transfer(1'b1, addrs[i], '1);
+        queue_transfer(1'b0, addrs[i]);
+      end
+      run_transfers();
+      $display("shadow registers: %0d checked, %0d passed, %0d failed so far", addrs.size(),
+               passed, failed);
+
+      // Holes in the map, and the first and last entry of every table and one past its end
+      gaps = '{'h1014, 'h102C, 'h103C, 'h1058, 'h1074, 'h1084, 'h1124, 'h122C, 'h1500, 'h7FFC};
+      gaps.push_back('h1200 + 'h40 * NUM_PAIRS);
+      if (NUM_SINGLES < 4) gaps.push_back('h1100 + 'h40 * NUM_SINGLES);
+      gaps.push_back('h4000 + 4 * NUM_CAL_ENTRIES);
+      gaps.push_back('h6000 + 4 * COLS);
+      gaps.push_back('h6200 + 4 * ROWS);
+      gaps.push_back('h6400 + 4 * 2 * TILES);
+      gaps.push_back('h6600 + 4 * 4 * TILES);
+      foreach (gaps[i]) begin
+        queue_transfer(1'b0, APB_ADDR_W'(gaps[i]));
+        queue_transfer(1'b1, APB_ADDR_W'(gaps[i]), 32'd1);
+      end
+      run_transfers();
+    end
+    for (int t = 0; t < 5; t++) begin
+      int bases[5];
+      int sizes[5];
+      bases = '{'h4000, 'h6000, 'h6200, 'h6400, 'h6600};
+      sizes = '{NUM_CAL_ENTRIES, COLS, ROWS, 2 * TILES, 4 * TILES};
+      queue_transfer(1'b1, APB_ADDR_W'(bases[t]), $urandom());
+      queue_transfer(1'b0, APB_ADDR_W'(bases[t]));
+      queue_transfer(1'b1, APB_ADDR_W'(bases[t] + 4 * (sizes[t] - 1)), $urandom());
+      queue_transfer(1'b0, APB_ADDR_W'(bases[t] + 4 * (sizes[t] - 1)));
+    end
+    run_transfers();
+
+    // A commit that stays pending refuses shadow, table and commit writes
+    queue_transfer(1'b1, REG_COMMIT, 32'd1);
+    queue_transfer(1'b1, 16'h1000, 32'd20);
+    queue_transfer(1'b1, 16'h1080, 32'h11);
+    queue_transfer(1'b1, 16'h6000, 32'd7);
+    queue_transfer(1'b1, REG_COMMIT, 32'd1);
+    queue_transfer(1'b0, REG_COMMIT);
+    queue_transfer(1'b0, 16'h1000);
+    queue_transfer(1'b0, 16'h1080);
+    queue_reads(20);
+    run_transfers();
+    $display("register map: %0d transfers checked, %0d passed, %0d failed so far",
              transfers_checked, passed, failed);
 
     // Reset with a histogram read and a source read right after it

@@ -514,11 +514,15 @@ module tb_tct_hodo;
 
   // Commit a configuration and run until it is no longer pending
   task automatic commit(cfg_t next_cfg);
+    commit_after(next_cfg, COMMIT_LEAD);
+  endtask
+
+  task automatic commit_after(cfg_t next_cfg, int lead);
     frame_cfg_t expected;
     wait_tables();
     while (commit_pending) frame_step(quiet());
     cfg = next_cfg;
-    commit_target = frame + COMMIT_LEAD;
+    commit_target = frame + lead;
     expected = from_fields(cfg, match_shadow, range_shadow);
     model.commit(commit_target, expected);
     commit_pending = 1'b1;
@@ -833,6 +837,8 @@ module tb_tct_hodo;
     cfg_t c;
     stim_t s;
     int at;
+    int bottom_at;
+    int neither_at;
     c = base_cfg();
     c.calib.cosmic_threshold = RAW_W'(100);
     c.calib.cosmic_window = COSMIC_WINDOW_W'(256);
@@ -919,6 +925,7 @@ module tb_tct_hodo;
     commit(c);
     finish_commit();
     quiet_frames(2);
+    bottom_at = frame;
     s = quiet();
     s.aux[AUX_COSMIC_TOP] = 100;
     frame_step(s);
@@ -928,6 +935,7 @@ module tb_tct_hodo;
     c.calib.cosmic_bottom_enable = 1'b0;
     commit(c);
     finish_commit();
+    neither_at = frame;
     s = quiet();
     s.aux[AUX_COSMIC_TOP] = 100;
     s.aux[AUX_COSMIC_BOTTOM] = 100;
@@ -935,6 +943,9 @@ module tb_tct_hodo;
     quiet_frames(5);
     expect_fire(at, FIRE_COSMIC, 1'b1, "top side alone");
     expect_fire(at + 1, FIRE_COSMIC, 1'b0, "bottom pulse with the top side alone");
+    expect_fire(bottom_at, FIRE_COSMIC, 1'b0, "top pulse with the bottom side alone");
+    expect_fire(bottom_at + 1, FIRE_COSMIC, 1'b1, "bottom side alone");
+    expect_fire(neither_at, FIRE_COSMIC, 1'b0, "neither side enabled");
 
     // A pulse 65,536 frames old must not meet its own frame number again
     c.calib.cosmic_top_enable = 1'b1;
@@ -1302,6 +1313,51 @@ module tb_tct_hodo;
     report(skips ? "random with unreleased frames" : "random");
   endtask
 
+  // Hits, clusters and cosmic pulses just before a reset must not count after it, even under a
+  // commit that follows at once with the longest persistence and windows
+  task automatic reset_carry_over(bit renumber);
+    cfg_t  c;
+    stim_t s;
+    int    at;
+    c = base_cfg();
+    c.hodo.persist = 3'd7;
+    c.mult.enable = 1'b1;
+    c.mult.emin = SUM_W'(100);
+    c.mult.window = MULT_WINDOW_W'(16);
+    c.mult.top_min = MULT_HALF_W'(1);
+    c.calib.cosmic_top_enable = 1'b1;
+    c.calib.cosmic_bottom_enable = 1'b1;
+    c.calib.cosmic_threshold = RAW_W'(100);
+    c.calib.cosmic_window = COSMIC_WINDOW_W'(256);
+    commit(c);
+    finish_commit();
+    s = quiet();
+    s.tiles[tile_index(0, 0, 1)] = 200;
+    s.aux[AUX_COSMIC_TOP] = 100;
+    repeat (3) frame_step(s);
+    frame_step(quiet());
+    do_reset(1);
+
+    // Restart the numbering just above a multiple of 65,536, as a new frame sync may, so that
+    // frame numbers after the reset lie close to the reset value of every stored frame
+    if (renumber) frame = (frame / 65536 + 1) * 65536 + 5;
+    commit_after(c, 1);
+    at = commit_target;
+
+    // The frame before C counts under the reset cut, so it carries no cluster at all
+    s = bare();
+    s.top[0] = no_cluster();
+    s.bottom[0] = no_cluster();
+    frame_step(s);
+    s = bare();
+    s.aux[AUX_COSMIC_BOTTOM] = 100;
+    frame_step(s);
+    repeat (12) frame_step(bare());
+    expect_layer(at, 0, 2'b00, "no hit persists across a reset");
+    expect_fire(at, 4, 1'b0, "no cluster counts across a reset");
+    expect_fire(at, FIRE_COSMIC, 1'b0, "no cosmic pulse counts across a reset");
+  endtask
+
   // Reset in mid-traffic and while a commit is pending, then use every port at once
   task automatic case_reset();
     repeat (30) frame_step(random_stim(1'b0));
@@ -1315,6 +1371,9 @@ module tb_tct_hodo;
     table_write(RANGE_ADDR + 3, range_word(-4, 9));
     table_read_back(RANGE_ADDR + 3);
     repeat (40) frame_step(random_stim(1'b0));
+
+    reset_carry_over(1'b0);
+    reset_carry_over(1'b1);
     report("reset");
   endtask
 

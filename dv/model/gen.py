@@ -547,7 +547,11 @@ class Generator:
             per_frame = CH_PER_LINK if crystal else CH_PER_LINK + 3
             end = self.latest_cycle(frame + frames - 1) - 2 * early
             start = end - frames * per_frame + 1
-            lead = (self.release_cycle(frame - 1) + 3 - start + 1) // 2 + 1
+
+            # Run the link far enough ahead that frame F-1 leaves before the burst, with a frame to
+            # spare unless that would pass the early limit
+            needed = -(-(self.release_cycle(frame - 1) + 2 - start) // 2)
+            lead = max(needed, min(needed + 2, LINK_EARLY_LIMIT + 6))
             self.hold_link(link, frame - LINK_EARLY_LIMIT - 8, frame + frames + 8, lead)
             for k in range(frames):
                 f = frame + k
@@ -564,6 +568,8 @@ class Generator:
                     amplitudes = item.get("aux", [1000, 1000, 1000])
                     self.aux.setdefault(f, {})[link] = {line: amplitudes[line] for line in range(3)}
                 self.link_plans[(link, f)] = {"first": start + k * per_frame}
+                if item.get("accepts") and link == links[0] and k % 3 == 1:
+                    self.directed_accepts.append(f)
                 if item.get("check", True):
                     self.frame_checks.append((f, 0))
             if item.get("check", True):
@@ -924,6 +930,8 @@ class Generator:
             link = b.num_xlinks + item.get("link", 0)
             for offset, line, amplitude in item["aux"]:
                 self.aux.setdefault(frame + offset, {}).setdefault(link, {})[line] = amplitude
+        elif kind == "register_sweep":
+            self.directed_register_sweep(frame)
         elif kind == "hodo_sweep":
             self.directed_hodo_sweep(item, frame)
         elif kind == "pair_showers":
@@ -941,6 +949,26 @@ class Generator:
         else:
             return False
         return True
+
+    def directed_register_sweep(self, frame):
+        """All-ones writes and reads of the unit registers and table ends, and the addresses just past them"""
+        b = self.build
+        self.next_apb = max(self.next_apb, self.cycle_of(frame))
+        addresses = [regs.HODO_HIT_THRESHOLD, regs.HODO_TILE_THRESHOLD, regs.HODO_PERSIST, regs.MULT_CTRL,
+                     regs.MULT_EMIN, regs.MULT_EMAX, regs.MULT_NMIN, regs.MULT_WINDOW, regs.MULT_MIN,
+                     regs.CALIB_CTRL, regs.LED_THRESHOLD, regs.COSMIC_THRESHOLD, regs.COSMIC_WINDOW,
+                     regs.PULSER_STEP, regs.HIST_CTRL]
+        for i in range(b.num_pairs + 1):
+            addresses += [regs.PAIR_BASE + regs.PAIR_STRIDE * i + offset for offset in range(0, 0x30, 4)]
+        for base, count in ((regs.GEO_COL, b.cols), (regs.GEO_ROW, b.rows), (regs.HODO_MATCH, 2 * b.tiles),
+                            (regs.HODO_RANGE, 4 * b.tiles), (regs.SOURCE_COUNT, regs.NUM_SOURCES),
+                            (regs.HIST_RATE, b.num_xtals), (regs.HIST_ENERGY, 256 if b.name != "formal" else 16)):
+            addresses += [base, base + 4 * (count - 1), base + 4 * count]
+        addresses += [0x1058, 0x1074, 0x1084, 0x102C]
+        for address in addresses:
+            self.read(address)
+            self.write(address, 0xFFFFFFFF)
+            self.read(address)
 
     def directed_hodo_sweep(self, item, frame):
         """Every layer-1 and layer-2 tile pair of each half, with one cluster of that half"""

@@ -20,7 +20,7 @@ def energy_bin(build, energy, shift):
 
 
 class Histograms:
-    """Per-crystal and per-bin counts, each update with the cycles in which it may land"""
+    """Per-crystal and per-bin counts, each update at its exact cycle"""
 
     def __init__(self, build):
         self.build = build
@@ -29,14 +29,15 @@ class Histograms:
     def clear(self, cycle):
         self.counts.clear(cycle)
 
-    def add(self, config, clusters, first, last):
+    def add(self, config, clusters, cycle):
+        """Count clusters in reads set up after the cycle, and keep them through a clear in it"""
         for cluster in clusters:
-            self.counts.add(HIST_RATE + 4 * cluster.crystal, first, last)
+            self.counts.add(HIST_RATE + 4 * cluster.crystal, cycle)
             if config["filter_en"] and cluster.crystal != config["filter_crystal"]:
                 continue
-            self.counts.add(HIST_ENERGY + 4 * energy_bin(self.build, cluster.energy, config["shift"]), first, last)
+            self.counts.add(HIST_ENERGY + 4 * energy_bin(self.build, cluster.energy, config["shift"]), cycle)
 
     def value(self, address, cycle):
-        """Count seen by a read whose setup phase is in cycle, or None when an update may meet it"""
+        """Count seen by a read whose setup phase is in cycle"""
         value, certain = self.counts.value(address, cycle)
         return value if certain else None

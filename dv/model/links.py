@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from build import (
     DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC, LATE,
     LINK_EARLY_LIMIT, LINK_FAR_LIMIT, LINK_LOST_LIMIT, MISSING, OVERFLOW, PROTOCOL, UNLOCKED,
-    AmbiguousStimulus, split_link_record)
+    split_link_record)
 from clusters import calibrate
 from regs import LINK_COUNT
 
@@ -202,9 +202,3 @@ class Link:
                 state.marked = True
                 state.hits.clear()
                 state.aux.clear()
-
-    def check_buffer(self, pointer):
-        for entry in self.stored:
-            if entry.freed is None and entry.frame < pointer:
-                raise AmbiguousStimulus(
-                    f"link {self.index} entry of frame {entry.frame} is left behind the release pointer")

@@ -3,6 +3,7 @@
 import copy
 
 from build import CH_PER_LINK, TRIG_BITS
+from position import default_columns, default_rows, to_signed16
 
 # Register addresses
 ID = 0x0000
@@ -188,7 +189,6 @@ class RegisterMap:
 
     def add_unit_registers(self, build):
         """Shadow registers and tables of the position, hodoscope, pair and trigger units"""
-        from position import default_columns, default_rows
         self.unit_masks = {}
         for i in range(build.num_pairs):
             for offset, (mask, reset) in PAIR_FIELDS.items():
@@ -242,6 +242,7 @@ class RegisterMap:
             return "table"
         if address in self.counter_set:
             return "counter"
+        # Imported here because hist imports this module
         from hist import is_histogram
         if is_histogram(self.build, address):
             return "hist"
@@ -287,7 +288,6 @@ class Settings:
         self.unit_fields(build, regs)
 
     def unit_fields(self, build, regs):
-        from position import to_signed16
         self.geo_cols = [to_signed16(regs[GEO_COL + 4 * c]) for c in range(build.cols)]
         self.geo_rows = [to_signed16(regs[GEO_ROW + 4 * r]) for r in range(build.rows)]
         self.hodo = {

@@ -14,7 +14,7 @@ from build import (  # noqa: E402
     BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, TRIG_BITS,
     WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
     mask_words, single_record, trailer_word, TYPE_CLUSTER)
-from clusters import calibrate, compact, find_seeds, single_decisions  # noqa: E402
+from clusters import compact, find_seeds, single_decisions  # noqa: E402
 from links import WRITE_DELAY, Link  # noqa: E402
 import hodo  # noqa: E402
 from hist import Histograms  # noqa: E402
@@ -27,8 +27,8 @@ from regs import Counters, RegisterMap, Settings  # noqa: E402
 # Cycles a counter event may trail its cause inside the pipeline
 PIPELINE_SLACK = 64
 
-# Cycles from the release of frame F+4 until the clusters of F are in every histogram read
-HIST_SETTLE = 23
+# Cycle after the release of frame F+4 from whose end the top clusters of F are in the histograms
+HIST_TOP = 13
 
 # Slowest service assumed for one event word under backpressure, in percent of a cycle
 SLOW_WORD_PERCENT = 150
@@ -78,6 +78,7 @@ class Accept:
     slow_end: int = None
     words: list = None
     lossy: bool = False
+    lost: bool = False
 
 
 class Model:
@@ -393,7 +394,8 @@ class Model:
 
         # Positions, hodoscope flags and cluster records
         flags = self.cluster_units(frame, settings, window, halves)
-        self.histograms.add(settings.hist, halves[1] + halves[0], cycle, cycle + HIST_SETTLE)
+        self.histograms.add(settings.hist, halves[1], cycle + HIST_TOP)
+        self.histograms.add(settings.hist, halves[0], cycle + HIST_TOP + 1)
         records = self.cluster_records(halves)
 
         # Singles
@@ -602,9 +604,15 @@ class Model:
             self.finish_event(slow)
         self.queue = [a for a in self.queue if a.slow_end is None or a.slow_end >= cycle]
 
+    # Served once the writer has written F + AFTER or a later frame, which a lowered ALIGN_DELAY can skip
     def event_ready(self, accept, cycle):
         last = accept.frame + self.settings_for(accept.frame).after
-        return last in self.ring_frames and self.ring_frames[last][2] < cycle
+        for frame in reversed(self.written_order):
+            if frame < last:
+                break
+            if self.ring_frames[frame][2] < cycle:
+                return True
+        return False
 
     def build_event(self, accept):
         b = self.build
@@ -614,6 +622,7 @@ class Model:
         for f in range(frame - settings.before, frame + settings.after + 1):
             entry = self.ring_frames.get(f)
             if entry is None:
+                accept.lost = accept.lost or f >= self.sync_frame
                 continue
             if not entry[3]:
                 accept.lossy = True
@@ -648,10 +657,10 @@ class Model:
         count = len(accept.words)
         accept.words = ([header_word(dropped, accept.number, accept.frame, s.before, s.after)]
                         + accept.body
-                        + [trailer_word(int(accept.truncated), 0, dropped, accept.frame, count)])
+                        + [trailer_word(int(accept.truncated), int(accept.lost), dropped, accept.frame, count)])
         window = (accept.fast_start, accept.slow_end)
         self.counters.add(regs.EVENT_COUNT, *window)
-        if accept.truncated:
+        if accept.truncated or accept.lost:
             self.counters.add(regs.TRUNC_COUNT, *window)
             self.irq(regs.IRQ_TRUNCATED, *window)
         self.check_overwrite(accept)

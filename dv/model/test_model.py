@@ -1,9 +1,11 @@
 """Model arithmetic against independent formulations"""
 
 import itertools
+import math
 import os
 import random
 import sys
+from decimal import Decimal, getcontext
 from fractions import Fraction
 
 import numpy as np
@@ -13,6 +15,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import BUILDS, Build, cluster_record, cluster_seed_from_record, link_record, split_link_record  # noqa: E402
 from clusters import Cluster, calibrate, compact, find_seeds, pde_pass  # noqa: E402
+from hodo import layer_hits, persistent  # noqa: E402
+from multcalib import MultCalib, Pulser, lfsr_step  # noqa: E402
+from pair import PairCluster, candidate_pairs, decisions, edist_pass  # noqa: E402
+from position import (  # noqa: E402
+    default_columns, default_rows, float_position, line_sums, position, reciprocal, weighted_sums)
 
 
 def calibrate_exact(raw, pedestal, gain, nsamples):
@@ -202,9 +209,6 @@ def test_record_fields():
 
 
 # Position
-from position import (  # noqa: E402
-    default_columns, default_rows, float_position, line_sums, position, reciprocal, weighted_sums)
-
 POSITION_MM = 0.05
 ANGLE_DEGREES = 0.005
 
@@ -274,11 +278,6 @@ def test_position_extremes():
 
 
 # Energy-distance against rational and decimal arithmetic
-from decimal import Decimal, getcontext  # noqa: E402
-
-from pair import candidate_pairs, decisions, edist_pass, PairCluster  # noqa: E402
-
-
 def edist_rational(factor, threshold, energy, sx, sy):
     distance = threshold - energy
     if distance <= 0:
@@ -363,9 +362,6 @@ def test_pair_window_and_lower_energy_cluster():
 
 
 # Hodoscope
-from hodo import layer_hits, persistent  # noqa: E402
-
-
 def test_hodo_hit_rule_brute_force():
     rng = random.Random(50)
     for _ in range(3000):
@@ -391,9 +387,6 @@ def test_hodo_persistency():
 
 
 # Pulser and cosmic coincidence
-from multcalib import MultCalib, Pulser, lfsr_step  # noqa: E402
-
-
 def gf2_matrix_multiply(a, b):
     """Product of two 32x32 matrices over GF(2), each a list of column bit masks"""
     result = []
@@ -466,7 +459,7 @@ def test_cosmic_window():
 # Link checker and buffer, with link 0 enabled at unit gain so that a hit's energy is its raw value
 import links  # noqa: E402
 import regs  # noqa: E402
-from build import INCOMPLETE, LATE, OVERFLOW, PROTOCOL, UNLOCKED  # noqa: E402
+from build import FLUSHED, INCOMPLETE, LATE, OVERFLOW, PROTOCOL, UNLOCKED  # noqa: E402
 from tct_model import Stimulus, Transfer, run_model  # noqa: E402
 
 LINK_SYNC_CYCLE = 40
@@ -487,13 +480,14 @@ def latest_cycle(frame):
     return release_cycle(frame) - 11
 
 
-def run_link_zero(placed, lead, last_frame=LINK_FIRST + 60):
+def run_link_zero(placed, lead, last_frame=LINK_FIRST + 60, transfers=()):
     """Link 0 sends every frame as one empty record, except the frames placed as (first cycle, hits)"""
     stim = Stimulus(cycles=release_cycle(last_frame) + 60)
     stim.sync = [(LINK_SYNC_CYCLE, LINK_SYNC_FRAME)]
     for channel in range(16):
         stim.apb.append(Transfer(2 + 3 * channel, True, regs.CAL_TABLE + 4 * channel, 1 << 31 | 4096 << 16))
     stim.apb.append(Transfer(60, True, regs.COMMIT, 1))
+    stim.apb += [Transfer(cycle, True, address, data) for cycle, address, data in transfers]
     for link in range(BUILDS["small"].num_links):
         stim.links.append((45, link, link_record(LINK_SYNC_FRAME, 3, 0, 0, LINK_SYNC_FRAME)))
         free = 46
@@ -502,6 +496,7 @@ def run_link_zero(placed, lead, last_frame=LINK_FIRST + 60):
                 start, hits = placed[frame]
                 assert start >= free, f"frame {frame} cannot start in cycle {start}"
                 records = [link_record(frame, 0, i == len(hits) - 1, c, raw) for i, (c, raw) in enumerate(hits)]
+                records = records or [link_record(frame, 1, 1, 0, 0)]
             else:
                 start = max(free, release_cycle(frame) - 2 * (lead if link == 0 else 30))
                 records = [link_record(frame, 1, 1, 0, 0)]
@@ -570,3 +565,55 @@ def test_link_latest_arrival():
     assert outcome[LINK_FIRST] == (False, {3: 500, 9: 200})
     assert outcome[LINK_FIRST + 20] == (True, {3: 500})
     assert counts[LATE] == 1 and counts[INCOMPLETE] == 1 and counts[PROTOCOL] == 0
+
+
+def test_link_realignment_flush():
+    # ALIGN_DELAY 48 to 40 committed in cycle 355 gives C = 1182, released in cycle 500 (T_C)
+    commit_frame = 1182
+    release_c = release_cycle(commit_frame)
+    frame_g = commit_frame + 60
+    transfers = [(350, regs.ALIGN_DELAY, 40), (354, regs.COMMIT, 1)]
+    placed = {f: (early_cycle(f), []) for f in range(commit_frame + 1, frame_g)}
+    placed[frame_g] = (release_c - 9, [(2, 3000), (5, 4000)])
+    outcome, counts = run_link_zero(placed, lead=70, last_frame=frame_g + 20, transfers=transfers)
+    assert outcome[frame_g] == (True, {5: 4000})
+    assert counts[FLUSHED] == 1
+    assert all(f not in outcome for f in range(commit_frame + 1, commit_frame + 9))
+    assert commit_frame in outcome and commit_frame + 9 in outcome
+
+
+def test_position_generated_showers_against_float64():
+    rng = random.Random(31)
+    worst = [0.0] * 4
+    for name in ("large", "small"):
+        build = BUILDS[name]
+        geometries = [(default_columns(build), default_rows(build))]
+        columns = sorted(rng.randrange(-32768, 32768) for _ in range(build.cols))
+        rows = (sorted(rng.randrange(-32768, 0) for _ in range(build.half_rows))
+                + sorted(rng.randrange(1, 32768) for _ in range(build.half_rows)))
+        geometries.append((columns, rows))
+        for _ in range(25000):
+            columns, rows = rng.choice(geometries)
+            col, row = rng.randrange(build.cols), rng.randrange(build.rows)
+            top = build.is_top(row)
+            energy = math.exp(rng.uniform(math.log(150), math.log(60000)))
+            spread = rng.uniform(0.3, 1.2)
+            colsum = [0, 0, 0]
+            rowsum = [0, 0, 0]
+            for dc in (-1, 0, 1):
+                for dr in (-1, 0, 1):
+                    c, r = col + dc, row + dr
+                    if not (0 <= c < build.cols and 0 <= r < build.rows) or build.is_top(r) != top:
+                        continue
+                    share = int(energy * math.exp(-(dc * dc + dr * dr) / (2 * spread * spread)) / 3)
+                    share = min(share + rng.randint(0, 20), 8191)
+                    if dc == 0 and dr == 0:
+                        share = max(share, 1)
+                    colsum[dc + 1] += share
+                    rowsum[dr + 1] += share
+            total = sum(colsum)
+            sx, sy = weighted_sums(build, columns, rows, col, row, colsum, rowsum)
+            check_position(sx, sy, total, worst)
+    print(f"worst errors over 100,000 showers: x {worst[0]:.4f} mm, y {worst[1]:.4f} mm, "
+          f"radius {worst[2]:.4f} mm, angle {worst[3]:.5f} degrees")
+    assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES

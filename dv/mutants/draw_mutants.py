@@ -24,13 +24,12 @@ def read_table():
 # Units and the files that belong to them
 UNITS = {
     "timebase": ["tct_timebase.sv"],
-    "link_rx": ["tct_link_rx.sv", "tct_link_lane*.sv", "tct_link_checker*.sv", "tct_link_reader*.sv",
-                "tct_link_stage*.sv"],
+    "link_rx": ["tct_link_*.sv"],
     "calib": ["tct_calib.sv"],
     "seed": ["tct_seed*.sv"],
     "compact": ["tct_compact*.sv"],
     "single": ["tct_single*.sv", "tct_pde_table*.sv"],
-    "trig_out": ["tct_trig_out*.sv"],
+    "trig_out": ["tct_trig_out*.sv", "tct_trig_scaler*.sv"],
     "readout": ["tct_readout*.sv"],
     "csr": ["tct_csr*.sv"],
     "position": ["tct_position*.sv"],
@@ -141,9 +140,11 @@ def main():
     args = parser.parse_args()
 
     existing = read_table()
-    taken = {(row["file"], row["line"]) for row in existing}
+    # Skip lines already in the table, by number and by text, because edits may have moved them
+    taken = {(row["file"], row["line"]) for row in existing} | {(row["file"], row["old"]) for row in existing}
 
-    pool = [row for row in candidates() if (row["file"], str(row["line"])) not in taken
+    pool = [row for row in candidates()
+            if (row["file"], str(row["line"])) not in taken and (row["file"], row["old"]) not in taken
             and args.unit in (None, row["unit"])]
     by_key = {f'{row["file"]}:{row["line"]}': row for row in pool}
     order = shuffled(sorted(by_key), args.seed)

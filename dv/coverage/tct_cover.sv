@@ -60,12 +60,20 @@ module tct_link_counters_cover
 (
     input logic                         i_clk,
     input logic                         i_rst_n,
-    input logic [NUM_LINK_COUNTERS-1:0] i_arrival_events,
-    input logic [NUM_LINK_COUNTERS-1:0] i_reader_events
+    input logic [NUM_LINK_COUNTERS-1:0] i_sequence_events,
+    input logic [NUM_LINK_COUNTERS-1:0] i_check_events,
+    input logic                         i_missing,
+    input logic                         i_incomplete,
+    input logic                         i_flushed_any
 );
 
   logic [NUM_LINK_COUNTERS-1:0] events;
-  assign events = i_arrival_events | i_reader_events;
+  always_comb begin
+    events = i_sequence_events | i_check_events;
+    events[LCNT_MISSING] = events[LCNT_MISSING] | i_missing;
+    events[LCNT_INCOMPLETE] = events[LCNT_INCOMPLETE] | i_incomplete;
+    events[LCNT_FLUSHED] = events[LCNT_FLUSHED] | i_flushed_any;
+  end
 
   default clocking @(posedge i_clk);
   endclocking
@@ -93,6 +101,9 @@ module tct_link_counters_cover
 
   c_link_unlocked :
   cover property (events[LCNT_UNLOCKED]);
+
+  c_link_flushed :
+  cover property (events[LCNT_FLUSHED]);
 
 endmodule
 
@@ -323,6 +334,61 @@ module tct_csr_cover
 
 endmodule
 
+module tct_unit_cover
+  import tct_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_position_valid,
+    input logic        [MAX_CLUSTERS-1:0] i_position_slots,
+    input logic                           i_pair_valid,
+    input logic        [   NUM_PAIRS-1:0] i_pair_fire,
+    input logic                           i_hodo_valid,
+    input hodo_flags_t [MAX_CLUSTERS-1:0] i_hodo_flags,
+    input logic                           i_mc_valid,
+    input logic                           i_mult_fire,
+    input calib_fire_t                    i_calib_fire,
+    input logic                           i_realign
+);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Four positions in one half
+  c_position_four :
+  cover property (i_position_valid && i_position_slots[MAX_CLUSTERS-1]);
+
+  // Pair and hodoscope decisions
+  c_pair_fire :
+  cover property (i_pair_valid && (i_pair_fire != '0));
+
+  c_hodo_layers_matched_x :
+  cover property (i_hodo_valid && (i_hodo_flags[0].l1l2x || i_hodo_flags[1].l1l2x));
+
+  // Multiplicity and calibration triggers
+  c_mult_fire :
+  cover property (i_mc_valid && i_mult_fire);
+
+  c_led_fire :
+  cover property (i_mc_valid && i_calib_fire.led);
+
+  c_cosmic_fire :
+  cover property (i_mc_valid && i_calib_fire.cosmic);
+
+  c_hodo_calib_fire :
+  cover property (i_mc_valid && i_calib_fire.hodo);
+
+  c_pulser_fire :
+  cover property (i_mc_valid && i_calib_fire.pulser);
+
+  // Realignment after an ALIGN_DELAY change
+  c_realign :
+  cover property (i_realign);
+
+endmodule
+
 // Attach the cover points through the unit ports
 bind tct_timebase tct_timebase_cover u_cover (
     .i_clk          (i_clk),
@@ -343,10 +409,13 @@ bind tct_link_rx tct_link_rx_cover u_cover (
 );
 
 bind tct_link_counters tct_link_counters_cover u_cover (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_arrival_events(i_arrival_events),
-    .i_reader_events (i_reader_events)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_sequence_events(i_sequence_events),
+    .i_check_events   (i_check_events),
+    .i_missing        (i_missing),
+    .i_incomplete     (i_incomplete),
+    .i_flushed_any    (i_flushed != '0)
 );
 
 bind tct_seed tct_seed_cover u_cover (
@@ -407,4 +476,19 @@ bind tct_csr tct_csr_cover u_cover (
     .i_pslverr       (o_pslverr),
     .i_irq           (o_irq),
     .i_commit_pending(o_commit_pending)
+);
+
+bind tct_top tct_unit_cover u_unit_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_position_valid(position_valid),
+    .i_position_slots(position_slot_valid),
+    .i_pair_valid    (pair_valid),
+    .i_pair_fire     (pair_fire),
+    .i_hodo_valid    (hodo_valid),
+    .i_hodo_flags    (hodo_flags),
+    .i_mc_valid      (mc_valid),
+    .i_mult_fire     (mult_fire),
+    .i_calib_fire    (calib_fire),
+    .i_realign       (realign)
 );

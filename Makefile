@@ -63,14 +63,20 @@ test_top = $(basename $(notdir $(wildcard $(call test_dir,$(1))/tb_*.sv)))
 # Coverage reads the test list above
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-regs test test-model elab model mutants format format-check check-tools clean
+.PHONY: all lint lint-regs lint-tables test test-model elab model mutants format format-check check-tools clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix test-,$(TEST_NAMES))
 .PHONY: $(addprefix model-,$(notdir $(basename $(MODELS))))
 
 all: lint test elab
 
 # Lint every build and check the register header against the specification
-lint: $(addprefix lint-,$(BUILDS)) lint-regs
+lint: $(addprefix lint-,$(BUILDS)) lint-regs lint-tables
+
+# Check the generated constant tables against their generator
+lint-tables:
+	@echo "lint tables: position constant tables"
+	$(PYTHON) rtl/tables/gen_position_tables.py --check
+	@echo "lint tables: passed"
 
 lint-regs:
 	@echo "lint regs: register header and package addresses"
@@ -123,7 +129,7 @@ $(addprefix model-,$(notdir $(basename $(MODELS)))): model-%:
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*/$* 2>&1 | tee $(BUILD_DIR)/model/$*/check.log
 	@echo "model $*: passed"
 
-# Position accuracy against float64 on the large and small builds, outside CI
+# Position accuracy against float64 on the large and small builds
 ACCURACY_BUILDS := large small
 ACCURACY_DIR = $(BUILD_DIR)/accuracy/$(1)
 ACCURACY_SCRIPT := dv/unit/position/accuracy/accuracy.py
@@ -145,6 +151,7 @@ $(addprefix accuracy-,$(ACCURACY_BUILDS)): accuracy-%:
 	  +dir=$(CURDIR)/$(call ACCURACY_DIR,$*) 2>&1 | tee sim.log
 	@echo "accuracy $*: comparing with float64"
 	$(PYTHON) $(ACCURACY_SCRIPT) check --build $* --dir $(call ACCURACY_DIR,$*)
+	@echo "accuracy $*: passed"
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }

@@ -401,7 +401,7 @@ realignment at the release of a frame ``C`` with ``T_C`` at or before ``a``.
 
 The checker keeps the state of every frame for each link. At the release of
 frame ``R`` each link reads the entries of ``R`` from the head of its buffer,
-eight in each of the two cycles of the frame (ten on a hodoscope link), places
+eight in each of the two cycles of the frame (sixteen on a hodoscope link), places
 each energy at its channel and each aux amplitude at its line, and frees the
 entries. A frame of 16 hits, or of 16 tiles and 3 aux records on a hodoscope
 link, is therefore always read whole. The frame is then judged for the link.
@@ -573,9 +573,10 @@ tables and every earlier cluster the old ones. Reset loads both copies with the
 defaults.
 
 The reference documents give neither the crystal size nor the width of the beam
-gap. The defaults therefore assume a pitch of 15 mm in both directions and 20 mm
-between the inner faces of the two halves, centred on the beam. In units of
-1/16 mm they are
+gap. The defaults therefore use round figures, a pitch of 15 mm in both
+directions and 20 mm between the inner faces of the two halves, centred on the
+beam, so that every default is exact in the table format. In units of 1/16 mm
+they are
 
 - ``XCOL[c] = 120 * (2c - COLS + 1)``,
 - ``YROW[r] = 120 * (2r - ROWS + 1) + 160`` in the top half and
@@ -703,10 +704,11 @@ right shift does.
      - 1/256 degree
      - ``atan(x/y)``, -90 to 90 degrees
 
-Against a float64 evaluation of ``x = SX/(16E)``, ``y = SY/(16E)``,
-``radius = hypot(x, y)`` and ``angle = degrees(atan(x/y))``, the centroid and
-the radius are within 0.05 mm and the angle within 0.005 degrees for any table
-contents and any cluster.
+The limits of the specification are 0.05 mm on the centroid and the radius and
+0.005 degrees on the angle, against a float64 evaluation of ``x = SX/(16E)``,
+``y = SY/(16E)``, ``radius = hypot(x, y)`` and ``angle = degrees(atan(x/y))``
+with the table values in millimetres. The worst errors measured are given in the
+README.
 
 Trigger sources
 ---------------
@@ -1825,9 +1827,12 @@ same cycle, but they have no snapshot copy (see Histograms).
 
 ``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``
 of the table in "Trigger sources" is set, before the source map and the
-prescalers, whether or not the frame's word leaves. A frame is counted in the
-cycle in which ``TRIG_RAW_COUNT`` counts it, so a snapshot or clear divides the
-frames at the same point for both.
+prescalers, whether or not the frame's word leaves. A frame is counted one cycle
+after ``TRIG_RAW_COUNT`` counts it. Frames are normally finalized in phase 0, so
+a snapshot or clear divides the frames at the same point for both. The exception
+is the catch-up of the trigger output after a lowered ``ALIGN_DELAY``, where a
+frame finalized in the phase 1 just before a snapshot or clear falls before it in
+``TRIG_RAW_COUNT`` and after it in ``SOURCE_COUNT``.
 
 Histograms
 ~~~~~~~~~~
@@ -1847,20 +1852,20 @@ Both histograms take every cluster, up to four in each cycle and eight in each
 frame, in every frame, and lose none. The bins are held as the sum of a word in
 a one-port RAM and a small pending counter per bin. Every cluster is added to
 the pending counter of its bin at once. A sweeper visits the RAM rows in turn,
-eight bins a row, and moves their pending counts into the RAM. A row is visited
-at least once every five cycles per row of the histogram, and a pending counter
-is wide enough for every cluster that its bin can take in that time (four a
-cycle in an energy bin), so no count is ever lost. Histogram reads take the RAM
-port before the sweeper, and because an APB setup cycle never follows another,
-the sweeper always keeps every other cycle.
+eight bins a row, and moves their pending counts into the RAM. Histogram reads
+take the RAM port before the sweeper, but an APB setup cycle never follows
+another, so the sweeper needs at most five cycles for a row. A pending counter
+is wide enough for every cluster that its bin can take in one full sweep (four a
+cycle in an energy bin, one every other cycle in a crystal), so no count is ever
+lost.
 
 A read returns the exact count at its setup cycle: the RAM word, the pending
 count and any count that the sweeper is moving at that moment. A cluster counts
 in every read whose setup cycle is at least two cycles after the cycle in which
-it leaves cluster finding, and in no earlier read. At the top level the clusters
-of frame ``F`` leave cluster finding a fixed number of cycles after the release
-of frame ``F + 4``. Every cluster of frame ``F`` is counted by the release of frame
-``F + 16``, and none before the release of frame ``F + 4``.
+it leaves cluster finding, and in no earlier read. The clusters of frame ``F``
+leave cluster finding in cycle ``T_(F+4) + 12`` for the top half and
+``T_(F+4) + 13`` for the bottom half, so reads count them from setup cycle
+``T_(F+4) + 14`` and ``T_(F+4) + 15`` on.
 
 ``MON_CTRL.CLEAR`` clears both histograms in the cycle in which it clears the
 counters. Clusters that leave cluster finding in the cycle before the clear or
@@ -1945,10 +1950,3 @@ Concurrent requests
      - The hit uses the active copy, and the write goes to the shadow copy
    * - ``CTRL.TRIG_OUT_EN`` cleared in the cycle a word leaves
      - The word follows ``TRIG_OUT_EN`` of its own cycle
-
-Not built in this release
--------------------------
-
-The position, hodoscope, pair and multiplicity-and-calibration units are not in
-this release. Their trigger sources read 0, no pair, multiplicity or calibration
-records are written, and the histograms are absent.

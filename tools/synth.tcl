@@ -93,8 +93,10 @@ set_design_rules -same_polarity
 set_thread_count $threads
 
 # Buffer nets to four or more data pins here, so that the slack of each unit is not set by
-# unbuffered nets that the layout would repair anyway
-set_layout_estimate -figures {pin_trees 4}
+# unbuffered nets that the layout would repair anyway. Aim at 85% of the period, because gatesyn
+# otherwise trades all time that its estimate of the repaired layout leaves for area, and builds
+# slow adders whose paths miss the clock before repair.
+set_layout_estimate -figures {pin_trees 4 aim 0.85}
 
 progress "reading constraints $sdc_file"
 read_sdc $sdc_file
@@ -164,15 +166,23 @@ foreach pin $endpoints {
   }
 }
 
-# Take the worst estimate of the layout from the estimate report
+# Take the worst estimate of the layout from the estimate report. Its slacks count against the
+# aimed share of the period, so the unused share is added back for the slack at the clock.
 set channel [open $out_dir/estimate.rpt r]
 set estimate_text [read $channel]
 close $channel
-set estimate_slack none
+set aimed_slack none
 foreach {match value} [regexp -all -inline {slack (-?[0-9.]+)} $estimate_text] {
-  if {$estimate_slack eq "none" || $value < $estimate_slack} {
-    set estimate_slack $value
+  if {$aimed_slack eq "none" || $value < $aimed_slack} {
+    set aimed_slack $value
   }
+}
+set aim_unused 0.0
+regexp {of which the aim leaves (-?[0-9.]+) unused} $estimate_text match aim_unused
+if {$aimed_slack eq "none"} {
+  set estimate_slack none
+} else {
+  set estimate_slack [format %.1f [expr {$aimed_slack + $aim_unused}]]
 }
 
 # Write the table by unit
@@ -201,6 +211,19 @@ set worst_slack [worst_slack -max]
 puts $channel [format "%-12s %10d %12.1f %9d %7d %10.1f" total $total_cells $total_area $total_flops $total_macros $worst_slack]
 close $channel
 
+# Write the summary before the path reports, which take long on the large build
+set channel [open $out_dir/summary.txt w]
+puts $channel "top: $top"
+puts $channel "cells: $total_cells"
+puts $channel "area_um2: [format %.1f $total_area]"
+puts $channel "flops: $total_flops"
+puts $channel "macros: $total_macros"
+puts $channel "estimate_slack_ps: $estimate_slack"
+puts $channel "estimate_aimed_slack_ps: $aimed_slack"
+puts $channel "unrepaired_slack_ps: [format %.1f $worst_slack]"
+close $channel
+progress "wrote units.rpt and summary.txt in $out_dir"
+
 # Write one path to its own report and return its start point
 proc report_path {pin file} {
   report_checks -to $pin > $file
@@ -212,7 +235,7 @@ proc report_path {pin file} {
   return $start_point
 }
 
-# Report the worst path of each unit, then the twenty worst register groups
+# Report the worst path of each unit, then list the ten worst register groups by end point
 set ranked [lsort -real -index 1 [lmap {group entry} $groups {list $group [lindex $entry 0] [lindex $entry 1]}]]
 set channel [open $out_dir/worst_paths.rpt w]
 puts $channel [format "%-12s %10s  %s" unit slack_ps "start -> end"]
@@ -226,27 +249,16 @@ foreach unit $units {
     [get_full_name $pin]]
 }
 puts $channel ""
-puts $channel [format "%-12s %10s  %s" rank slack_ps "start -> end"]
+puts $channel [format "%-12s %10s  %s" rank slack_ps "end"]
 set rank 0
-foreach entry [lrange $ranked 0 19] {
+foreach entry [lrange $ranked 0 9] {
   lassign $entry group slack pin
   incr rank
-  set start_point [report_path $pin $out_dir/path_$rank.rpt]
-  puts $channel [format "%-12d %10.1f  %s -> %s" $rank $slack $start_point [get_full_name $pin]]
+  puts $channel [format "%-12d %10.1f  %s" $rank $slack [get_full_name $pin]]
 }
 close $channel
+progress "wrote worst_paths.rpt in $out_dir"
 
-# Write the summary and judge the estimate
-set channel [open $out_dir/summary.txt w]
-puts $channel "top: $top"
-puts $channel "cells: $total_cells"
-puts $channel "area_um2: [format %.1f $total_area]"
-puts $channel "flops: $total_flops"
-puts $channel "macros: $total_macros"
-puts $channel "estimate_slack_ps: $estimate_slack"
-puts $channel "unrepaired_slack_ps: [format %.1f $worst_slack]"
-close $channel
-progress "wrote units.rpt, worst_paths.rpt and summary.txt in $out_dir"
 
 if {$estimate_slack eq "none"} {
   puts stderr "synth: no timed path in the estimate report"

@@ -38,7 +38,9 @@ module tct_pair_edist
   logic [MAX_CLUSTERS-1:0][1:0][HH_W-1:0] s1_hh_r;
   logic [MAX_CLUSTERS-1:0][1:0][HL_W-1:0] s1_hl_r;
   logic [MAX_CLUSTERS-1:0][1:0][LL_W-1:0] s1_ll_r;
-  sum_t [MAX_CLUSTERS-1:0] s1_energy_r;
+  // Keep one energy register per instance and one F^2 register per lane. Merged back into one,
+  // each would drive every multiplier of its stage and miss the clock on fan-out alone.
+  (* keep *) sum_t [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0] s1_energy_r;
   sum_t [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s1_distance_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s1_above_r;
   logic [NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s1_factor_sq_r;
@@ -56,8 +58,8 @@ module tct_pair_edist
         s1_hl_r[lane][axis] <= HL_W'(high) * HL_W'(low);
         s1_ll_r[lane][axis] <= LL_W'(value[CHUNK_W-1:0]) * LL_W'(value[CHUNK_W-1:0]);
       end
-      s1_energy_r[lane] <= i_energy[lane];
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+        s1_energy_r[lane][inst] <= i_energy[lane];
         for (int set = 0; set < 2; set++) begin
           logic above;
           above = i_threshold[inst][set] > i_energy[lane];
@@ -78,7 +80,7 @@ module tct_pair_edist
   logic [MAX_CLUSTERS-1:0][SQUARE_W-1:0] s2_square_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][MARGIN_W-1:0] s2_margin_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s2_above_r;
-  logic [NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s2_factor_sq_r;
+  (* keep *) logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s2_factor_sq_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
@@ -94,12 +96,14 @@ module tct_pair_edist
         for (int set = 0; set < 2; set++) begin
           // The margin field holds E * (H - E), see the width check below
           s2_margin_r[lane][inst][set] <=
-              MARGIN_W'(PRODUCT_W'(s1_distance_r[lane][inst][set]) * PRODUCT_W'(s1_energy_r[lane]));
+              MARGIN_W'(PRODUCT_W'(s1_distance_r[lane][inst][set]) * PRODUCT_W'(s1_energy_r[lane][inst]));
           s2_above_r[lane][inst][set] <= s1_above_r[lane][inst][set];
         end
       end
     end
-    s2_factor_sq_r <= s1_factor_sq_r;
+    for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
+      s2_factor_sq_r[lane] <= s1_factor_sq_r;
+    end
   end
 
   // Stage 3, partial products of F^2 * S and M^2
@@ -119,7 +123,7 @@ module tct_pair_edist
           for (int f = 0; f < FACTOR_CHUNKS; f++) begin
             for (int s = 0; s < SQUARE_CHUNKS; s++) begin
               s3_lhs_part_r[lane][inst][set][f][s] <=
-                  PART_W'(s2_factor_sq_r[inst][set][f*CHUNK_W+:CHUNK_W])
+                  PART_W'(s2_factor_sq_r[lane][inst][set][f*CHUNK_W+:CHUNK_W])
                   * PART_W'(square[s*CHUNK_W+:CHUNK_W]);
             end
           end

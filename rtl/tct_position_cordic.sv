@@ -36,6 +36,13 @@ module tct_position_cordic
   logic signed [    CORDIC_W-1:0] vector_x_r     [ROTATIONS+1];
   logic signed [    CORDIC_W-1:0] vector_y_r     [ROTATIONS+1];
   logic signed [  ROTATION_W-1:0] angle_r        [ROTATIONS+1];
+  logic signed [    CORDIC_W-1:0] start_y;
+
+  // Keep one copy of the sign of y for each adder of a stage. A single register that steers all
+  // three adders misses the clock on its fan-out alone, and synthesis would merge equal copies.
+  (* keep *)logic                           below_x_r      [  ROTATIONS];
+  (* keep *)logic                           below_y_r      [  ROTATIONS];
+  (* keep *)logic                           below_angle_r  [  ROTATIONS];
 
   // Count the significant bits of the larger sum
   assign magnitude_bits = (i_sx[SXY_W-2:0] ^ {(SXY_W - 1) {i_sx[SXY_W-1]}})
@@ -66,32 +73,47 @@ module tct_position_cordic
 
   // Turn the vector into the right half plane. The complement stands in for the negation, one
   // step short of it, to keep an adder out of this stage.
+  assign start_y = CORDIC_W'($signed(sy_r[SXY_W-1] ? ~norm_x : norm_x));
+
   always_ff @(posedge i_clk) begin
-    vector_x_r[0] <= CORDIC_W'($signed(sy_r[SXY_W-1] ? ~norm_y : norm_y));
-    vector_y_r[0] <= CORDIC_W'($signed(sy_r[SXY_W-1] ? ~norm_x : norm_x));
-    angle_r[0]    <= '0;
-    zero_r[0]     <= sums_zero_r;
+    vector_x_r[0]    <= CORDIC_W'($signed(sy_r[SXY_W-1] ? ~norm_y : norm_y));
+    vector_y_r[0]    <= start_y;
+    angle_r[0]       <= '0;
+    zero_r[0]        <= sums_zero_r;
+    below_x_r[0]     <= start_y[CORDIC_W-1];
+    below_y_r[0]     <= start_y[CORDIC_W-1];
+    below_angle_r[0] <= start_y[CORDIC_W-1];
   end
 
   // Rotate toward the x axis, one step per stage
   for (genvar step = 0; step < ROTATIONS; step++) begin : g_step
-    logic signed [CORDIC_W-1:0] shift_x;
-    logic signed [CORDIC_W-1:0] shift_y;
+    logic signed [  CORDIC_W-1:0] shift_x;
+    logic signed [  CORDIC_W-1:0] shift_y;
+    logic signed [  CORDIC_W-1:0] next_x;
+    logic signed [  CORDIC_W-1:0] next_y;
+    logic signed [ROTATION_W-1:0] step_angle;
+    logic signed [ROTATION_W-1:0] next_angle;
 
     assign shift_x = vector_x_r[step] >>> step;
     assign shift_y = vector_y_r[step] >>> step;
+    assign next_x = below_x_r[step] ? vector_x_r[step] - shift_y : vector_x_r[step] + shift_y;
+    assign next_y = below_y_r[step] ? vector_y_r[step] + shift_x : vector_y_r[step] - shift_x;
+    assign step_angle = $signed(rotation_angle(step));
+    assign next_angle = below_angle_r[step] ? angle_r[step] - step_angle : angle_r[step] + step_angle;
 
     always_ff @(posedge i_clk) begin
-      if (!vector_y_r[step][CORDIC_W-1]) begin
-        vector_x_r[step+1] <= vector_x_r[step] + shift_y;
-        vector_y_r[step+1] <= vector_y_r[step] - shift_x;
-        angle_r[step+1]    <= angle_r[step] + $signed(rotation_angle(step));
-      end else begin
-        vector_x_r[step+1] <= vector_x_r[step] - shift_y;
-        vector_y_r[step+1] <= vector_y_r[step] + shift_x;
-        angle_r[step+1]    <= angle_r[step] - $signed(rotation_angle(step));
+      vector_x_r[step+1] <= next_x;
+      vector_y_r[step+1] <= next_y;
+      angle_r[step+1]    <= next_angle;
+      zero_r[step+1]     <= zero_r[step];
+    end
+
+    if (step + 1 < ROTATIONS) begin : g_below
+      always_ff @(posedge i_clk) begin
+        below_x_r[step+1]     <= next_y[CORDIC_W-1];
+        below_y_r[step+1]     <= next_y[CORDIC_W-1];
+        below_angle_r[step+1] <= next_y[CORDIC_W-1];
       end
-      zero_r[step+1] <= zero_r[step];
     end
   end
 

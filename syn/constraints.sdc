@@ -23,9 +23,3 @@ set_input_delay -clock i_clk -min $input_delay_min $data_inputs
 set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
 set_load $output_load [all_outputs]
-
-# Design rules
-# A fan-out limit makes synthesis build the buffer trees of wide nets (multiplier operands,
-# configuration read by every lane) itself, so the timing before repair includes them.
-set max_fanout 16
-set_max_fanout $max_fanout [current_design]

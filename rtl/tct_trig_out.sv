@@ -156,6 +156,8 @@ module tct_trig_out
   frame_t                       read_new;
   frame_t                       read_old;
   logic                         read_is_new;
+  logic                         read_new_reached;
+  logic                         latency_settled_r;
   frame_t                       read_frame;
   logic                         read_pending_r;
   frame_t                       read_frame_r;
@@ -446,7 +448,8 @@ module tct_trig_out
   assign read_first_frame = read_pending ? i_commit_frame : latency_frame_r;
   assign read_new = i_frame + FRAME_W'(1) - FRAME_W'(read_latency);
   assign read_old = i_frame + FRAME_W'(1) - FRAME_W'(read_latency_prev);
-  assign read_is_new = frame_reached(read_new, read_first_frame);
+  assign read_new_reached = frame_reached(read_new, read_first_frame);
+  assign read_is_new = (latency_settled_r && !read_pending) || read_new_reached;
   assign read_frame = read_is_new ? read_new : read_old;
   assign ring_re = i_synced && !i_phase && (read_is_new || !frame_reached(
       read_old, read_first_frame
@@ -464,6 +467,18 @@ module tct_trig_out
       .i_wdata({ring_wframe[FRAME_W-1:RING_W], ring_wword}),
       .o_rdata(ring_rdata)
   );
+
+  // Hold the new latency once its first frame is read, because the frame comparison with C wraps
+  // after 2^15 frames and would fall back to the old latency
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_settled_r <= 1'b1;
+    end else if (read_pending) begin
+      latency_settled_r <= 1'b0;
+    end else if (i_synced && !i_phase && read_new_reached) begin
+      latency_settled_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

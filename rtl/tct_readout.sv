@@ -86,6 +86,7 @@ module tct_readout
   logic                             gather_valid;
   frame_t                           gather_frame;
   logic                             gather_present;
+  logic                             gather_released;
   logic         [  FRAME_WORDS-1:0] gather_word_valid;
   record_t      [  FRAME_WORDS-1:0] gather_word;
 
@@ -99,8 +100,7 @@ module tct_readout
   frame_t                           step_frame;
   logic                             written_valid;
   frame_t                           written_frame;
-  logic                             first_valid;
-  frame_t                           first_frame;
+  logic         [ INDEX_FRAMES-1:0] row_written;
 
   // Reader to ring
   logic                             group_re;
@@ -180,30 +180,31 @@ module tct_readout
       .o_frame_valid      (gather_valid),
       .o_frame            (gather_frame),
       .o_frame_present    (gather_present),
+      .o_frame_released   (gather_released),
       .o_word_valid       (gather_word_valid),
       .o_word             (gather_word)
   );
 
   tct_readout_writer u_writer (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_phase        (i_phase),
-      .i_frame_valid  (gather_valid),
-      .i_frame        (gather_frame),
-      .i_frame_present(gather_present),
-      .i_word_valid   (gather_word_valid),
-      .i_word         (gather_word),
-      .o_row_we       (row_we),
-      .o_row          (row),
-      .o_group_we     (group_we),
-      .o_row_wdata    (row_wdata),
-      .o_index_wdata  (index_wdata),
-      .o_step         (step),
-      .o_step_frame   (step_frame),
-      .o_written_valid(written_valid),
-      .o_written_frame(written_frame),
-      .o_first_valid  (first_valid),
-      .o_first_frame  (first_frame)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase         (i_phase),
+      .i_frame_valid   (gather_valid),
+      .i_frame         (gather_frame),
+      .i_frame_present (gather_present),
+      .i_frame_released(gather_released),
+      .i_word_valid    (gather_word_valid),
+      .i_word          (gather_word),
+      .o_row_we        (row_we),
+      .o_row           (row),
+      .o_group_we      (group_we),
+      .o_row_wdata     (row_wdata),
+      .o_index_wdata   (index_wdata),
+      .o_step          (step),
+      .o_step_frame    (step_frame),
+      .o_written_valid (written_valid),
+      .o_written_frame (written_frame),
+      .o_row_written   (row_written)
   );
 
   tct_readout_ring u_ring (
@@ -294,8 +295,7 @@ module tct_readout
       .i_l1a_drop     (drop),
       .i_written_valid(written_valid),
       .i_written_frame(written_frame),
-      .i_first_valid  (first_valid),
-      .i_first_frame  (first_frame),
+      .i_row_written  (row_written),
       .i_before       (before_r),
       .i_after        (after_r),
       .i_word_limit   (word_limit_r),

@@ -46,10 +46,14 @@ module tct_readout_gather
     output logic                      o_frame_valid,
     output frame_t                    o_frame,
     output logic                      o_frame_present,
+    output logic                      o_frame_released,
     output logic    [FRAME_WORDS-1:0] o_word_valid,
     output record_t [FRAME_WORDS-1:0] o_word
 );
 
+  // One bit per recent frame, enough for the largest skip of a lowered ALIGN_DELAY
+  localparam int RELEASED_FRAMES = 256;
+  localparam int RELEASED_W = $clog2(RELEASED_FRAMES);
   localparam int GATHER_DEPTH = 2 * GATHER_SLOTS;
 
   typedef struct packed {
@@ -79,48 +83,56 @@ module tct_readout_gather
     record_t calib;
   } mc_entry_t;
 
-  cluster_entry_t                     cluster_wdata;
-  cluster_entry_t                     cluster_rdata;
-  single_entry_t                      single_wdata;
-  single_entry_t                      single_rdata;
-  pair_entry_t                        pair_wdata;
-  pair_entry_t                        pair_rdata;
-  mc_entry_t                          mc_wdata;
-  mc_entry_t                          mc_rdata;
-  logic           [GATHER_ADDR_W-1:0] cluster_waddr;
-  logic           [GATHER_ADDR_W-1:0] single_waddr;
-  logic           [GATHER_ADDR_W-1:0] read_addr;
-  logic           [GATHER_SLOT_W-1:0] pair_waddr;
-  logic           [GATHER_SLOT_W-1:0] mc_waddr;
-  logic           [GATHER_SLOT_W-1:0] frame_addr;
-  logic           [ GATHER_DEPTH-1:0] cluster_written_r;
-  logic           [ GATHER_DEPTH-1:0] single_written_r;
-  logic           [ GATHER_SLOTS-1:0] pair_written_r;
-  logic           [ GATHER_SLOTS-1:0] mc_written_r;
-  logic                               read_top_r;
-  logic                               read_bottom_r;
-  frame_t                             read_frame_r;
-  logic                               read_cluster_written_r;
-  logic                               read_single_written_r;
-  logic                               read_pair_written_r;
-  logic                               read_mc_written_r;
-  logic                               top_cluster_match_r;
-  logic           [ MAX_CLUSTERS-1:0] top_cluster_valid_r;
-  record_t        [ MAX_CLUSTERS-1:0] top_cluster_rec_r;
-  record_t        [ MAX_CLUSTERS-1:0] top_position_rec_r;
-  logic           [  NUM_SINGLES-1:0] top_single_fire_r;
-  record_t        [  NUM_SINGLES-1:0] top_single_rec_r;
-  logic                               cluster_match;
-  logic                               single_match;
-  logic                               pair_match;
-  logic                               mc_match;
-  logic           [  FRAME_WORDS-1:0] word_valid_nxt;
-  record_t        [  FRAME_WORDS-1:0] word_nxt;
-  logic                               frame_valid_r;
-  frame_t                             frame_r;
-  logic                               frame_present_r;
-  logic           [  FRAME_WORDS-1:0] word_valid_r;
-  record_t        [  FRAME_WORDS-1:0] word_r;
+  cluster_entry_t                       cluster_wdata;
+  cluster_entry_t                       cluster_rdata;
+  single_entry_t                        single_wdata;
+  single_entry_t                        single_rdata;
+  pair_entry_t                          pair_wdata;
+  pair_entry_t                          pair_rdata;
+  mc_entry_t                            mc_wdata;
+  mc_entry_t                            mc_rdata;
+  logic           [  GATHER_ADDR_W-1:0] cluster_waddr;
+  logic           [  GATHER_ADDR_W-1:0] single_waddr;
+  logic           [  GATHER_ADDR_W-1:0] read_addr;
+  logic           [  GATHER_SLOT_W-1:0] pair_waddr;
+  logic           [  GATHER_SLOT_W-1:0] mc_waddr;
+  logic           [  GATHER_SLOT_W-1:0] frame_addr;
+  logic           [   GATHER_DEPTH-1:0] cluster_written_r;
+  logic           [   GATHER_DEPTH-1:0] single_written_r;
+  logic           [   GATHER_SLOTS-1:0] pair_written_r;
+  logic           [   GATHER_SLOTS-1:0] mc_written_r;
+  logic                                 read_top_r;
+  logic                                 read_bottom_r;
+  frame_t                               read_frame_r;
+  logic                                 read_cluster_written_r;
+  logic                                 read_single_written_r;
+  logic                                 read_pair_written_r;
+  logic                                 read_mc_written_r;
+  logic                                 top_cluster_match_r;
+  logic           [   MAX_CLUSTERS-1:0] top_cluster_valid_r;
+  record_t        [   MAX_CLUSTERS-1:0] top_cluster_rec_r;
+  record_t        [   MAX_CLUSTERS-1:0] top_position_rec_r;
+  logic           [    NUM_SINGLES-1:0] top_single_fire_r;
+  record_t        [    NUM_SINGLES-1:0] top_single_rec_r;
+  logic                                 cluster_match;
+  logic                                 single_match;
+  logic                                 pair_match;
+  logic                                 mc_match;
+  logic           [    FRAME_WORDS-1:0] word_valid_nxt;
+  record_t        [    FRAME_WORDS-1:0] word_nxt;
+  logic                                 frame_valid_r;
+  frame_t                               frame_r;
+  logic                                 frame_present_r;
+  logic                                 frame_released_r;
+  logic                                 read_released_r;
+  logic           [RELEASED_FRAMES-1:0] released_map_r;
+  logic           [RELEASED_FRAMES-1:0] skipped;
+  logic                                 rel_seen_r;
+  frame_t                               rel_prev_r;
+  logic           [     RELEASED_W-1:0] skip_first;
+  logic           [     RELEASED_W-1:0] skip_count;
+  logic           [    FRAME_WORDS-1:0] word_valid_r;
+  record_t        [    FRAME_WORDS-1:0] word_r;
 
   // Write each half-frame or frame into the slot of its frame
   assign cluster_waddr = {i_cluster_frame[GATHER_SLOT_W-1:0], i_cluster_top};
@@ -223,6 +235,29 @@ module tct_readout_gather
     end
   end
 
+  // Mark each frame at its release and clear the frames that a release skips, so that a frame
+  // never released is never written, even where its bit was set a lap earlier
+  always_comb begin
+    skip_first = RELEASED_W'(rel_prev_r) + 1'b1;
+    skip_count = RELEASED_W'(i_rel_frame - rel_prev_r - 1'b1);
+    for (int slot = 0; slot < RELEASED_FRAMES; slot++) begin
+      skipped[slot] = rel_seen_r && ((RELEASED_W'(slot) - skip_first) < skip_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_map_r <= '0;
+      rel_seen_r <= 1'b0;
+      rel_prev_r <= '0;
+    end else if (i_rel_valid) begin
+      released_map_r <= released_map_r & ~skipped;
+      released_map_r[i_rel_frame[RELEASED_W-1:0]] <= 1'b1;
+      rel_seen_r <= 1'b1;
+      rel_prev_r <= i_rel_frame;
+    end
+  end
+
   // Track the two reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,6 +273,7 @@ module tct_readout_gather
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
       read_frame_r <= i_read_frame;
+      read_released_r <= released_map_r[i_read_frame[RELEASED_W-1:0]];
       read_pair_written_r <= pair_written_r[frame_addr];
       read_mc_written_r <= mc_written_r[frame_addr];
     end
@@ -308,6 +344,7 @@ module tct_readout_gather
     if (read_bottom_r) begin
       frame_r <= read_frame_r;
       frame_present_r <= top_cluster_match_r || cluster_match;
+      frame_released_r <= read_released_r;
       word_valid_r <= word_valid_nxt;
       word_r <= word_nxt;
     end
@@ -316,6 +353,7 @@ module tct_readout_gather
   assign o_frame_valid = frame_valid_r;
   assign o_frame = frame_r;
   assign o_frame_present = frame_present_r;
+  assign o_frame_released = frame_released_r;
   assign o_word_valid = word_valid_r;
   assign o_word = word_r;
 

@@ -17,10 +17,9 @@ module tct_readout_reader
     input  logic   i_l1a_drop,
 
     // Writer position
-    input logic   i_written_valid,
+    input logic i_written_valid,
     input frame_t i_written_frame,
-    input logic   i_first_valid,
-    input frame_t i_first_frame,
+    input logic [INDEX_FRAMES-1:0] i_row_written,
 
     // Active window
     input logic [    WINDOW_W-1:0] i_before,
@@ -98,13 +97,16 @@ module tct_readout_reader
   logic                               scan2_pair_r;
   frame_t                             scan2_frame_r;
   index_entry_t [                1:0] scan2_entry_r;
+  logic         [                1:0] scan1_written_r;
+  logic         [                1:0] scan2_written_r;
+  logic                               scan3_written_r;
+  logic                               check_written;
   logic                               scan3_valid_r;
   frame_t                             scan3_frame_r;
   index_entry_t                       scan3_entry_r;
   logic                               check_valid;
   frame_t                             check_frame;
   index_entry_t                       check_entry;
-  frame_t                             check_first_lag;
   logic                               check_available;
   logic                               span_push;
   index_entry_t                       span_push_data;
@@ -198,16 +200,20 @@ module tct_readout_reader
   always_ff @(posedge i_clk) begin
     if (scan_issue) begin
       scan1_frame_r <= scan_frame_r;
-      scan1_pair_r  <= scan_pair;
+      scan1_written_r[0] <= i_row_written[scan_frame_r[INDEX_ADDR_W-1:0]];
+      scan1_written_r[1] <= i_row_written[INDEX_ADDR_W'(scan_frame_r[INDEX_ADDR_W-1:0]+1'b1)];
+      scan1_pair_r <= scan_pair;
     end
     if (scan1_valid_r) begin
       scan2_frame_r <= scan1_frame_r;
-      scan2_pair_r  <= scan1_pair_r;
+      scan2_pair_r <= scan1_pair_r;
       scan2_entry_r <= i_index_entry;
+      scan2_written_r <= scan1_written_r;
     end
     if (scan2_valid_r) begin
-      scan3_frame_r <= scan2_frame_r + 1'b1;
-      scan3_entry_r <= scan2_entry_r[1];
+      scan3_frame_r   <= scan2_frame_r + 1'b1;
+      scan3_entry_r   <= scan2_entry_r[1];
+      scan3_written_r <= scan2_written_r[1];
     end
   end
 
@@ -215,12 +221,12 @@ module tct_readout_reader
   assign check_valid = scan2_valid_r || scan3_valid_r;
   assign check_frame = scan2_valid_r ? scan2_frame_r : scan3_frame_r;
   assign check_entry = scan2_valid_r ? scan2_entry_r[0] : scan3_entry_r;
+  assign check_written = scan2_valid_r ? scan2_written_r[0] : scan3_written_r;
 
-  // A frame is available when it is at or after the first frame written since reset and its entry
-  // still holds its tag. Entries of frames before that one can hold any tag.
-  assign check_first_lag = check_frame - i_first_frame;
-  assign check_available = i_first_valid && !check_first_lag[FRAME_W-1] &&
-      (check_entry.frame == check_frame) && !event_expired_r;
+  // A frame is available when its row was written since reset and its entry still holds its
+  // tag. No frame comparison with the first frame written is made, because it would wrap after
+  // 2^15 frames.
+  assign check_available = check_written && (check_entry.frame == check_frame) && !event_expired_r;
   assign span_push = check_valid && check_available && (check_entry.count != '0);
   assign span_push_data = check_entry;
 

@@ -12,6 +12,7 @@ module tct_readout_writer
     input logic                      i_frame_valid,
     input frame_t                    i_frame,
     input logic                      i_frame_present,
+    input logic                      i_frame_released,
     input logic    [FRAME_WORDS-1:0] i_word_valid,
     input record_t [FRAME_WORDS-1:0] i_word,
 
@@ -27,8 +28,9 @@ module tct_readout_writer
     output frame_t o_step_frame,
     output logic   o_written_valid,
     output frame_t o_written_frame,
-    output logic   o_first_valid,
-    output frame_t o_first_frame
+
+    // Rows written since reset
+    output logic [INDEX_FRAMES-1:0] o_row_written
 );
 
   localparam int RANK_GROUP = 8;
@@ -40,31 +42,30 @@ module tct_readout_writer
     $error("tct_readout_writer: %0d words a frame exceed a row of %0d", FRAME_WORDS, ROW_WORDS);
   end
 
-  logic                                            rank_valid_r;
-  logic                                            rank_hold_r;
-  frame_t                                          rank_frame_r;
-  logic                                            rank_present_r;
-  logic         [FRAME_WORDS-1:0]                  rank_word_valid_r;
-  record_t      [FRAME_WORDS-1:0]                  rank_word_r;
-  logic         [FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_r;
-  logic         [ROW_COUNT_W-1:0]                  rank_count_r;
-  logic         [FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_nxt;
-  logic         [RANK_GROUPS-1:0][    LOCAL_W-1:0] group_total;
-  logic         [RANK_GROUPS-1:0][ROW_COUNT_W-1:0] group_base;
-  logic         [ROW_COUNT_W-1:0]                  count_nxt;
-  logic         [FRAME_WORDS-1:0]                  word_valid;
-  record_t      [  ROW_WORDS-1:0]                  row_nxt;
-  logic         [ ROW_GROUPS-1:0]                  group_we_nxt;
-  logic                                            write_allowed;
-  logic                                            write_valid_r;
-  logic                                            row_we_r;
-  logic         [ ROW_GROUPS-1:0]                  group_we_r;
-  record_t      [  ROW_WORDS-1:0]                  row_wdata_r;
-  index_entry_t                                    index_wdata_r;
-  logic                                            written_valid_r;
-  frame_t                                          written_frame_r;
-  logic                                            first_valid_r;
-  frame_t                                          first_frame_r;
+  logic                                             rank_valid_r;
+  logic                                             rank_hold_r;
+  frame_t                                           rank_frame_r;
+  logic                                             rank_released_r;
+  logic         [ FRAME_WORDS-1:0]                  rank_word_valid_r;
+  record_t      [ FRAME_WORDS-1:0]                  rank_word_r;
+  logic         [ FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_r;
+  logic         [ ROW_COUNT_W-1:0]                  rank_count_r;
+  logic         [ FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_nxt;
+  logic         [ RANK_GROUPS-1:0][    LOCAL_W-1:0] group_total;
+  logic         [ RANK_GROUPS-1:0][ROW_COUNT_W-1:0] group_base;
+  logic         [ ROW_COUNT_W-1:0]                  count_nxt;
+  logic         [ FRAME_WORDS-1:0]                  word_valid;
+  record_t      [   ROW_WORDS-1:0]                  row_nxt;
+  logic         [  ROW_GROUPS-1:0]                  group_we_nxt;
+  logic                                             write_allowed;
+  logic                                             write_valid_r;
+  logic                                             row_we_r;
+  logic         [  ROW_GROUPS-1:0]                  group_we_r;
+  record_t      [   ROW_WORDS-1:0]                  row_wdata_r;
+  index_entry_t                                     index_wdata_r;
+  logic         [INDEX_FRAMES-1:0]                  row_written_r;
+  logic                                             written_valid_r;
+  frame_t                                           written_frame_r;
 
   // Rank every word within its group of eight, then add the group bases
   assign word_valid = i_frame_present ? i_word_valid : '0;
@@ -107,7 +108,7 @@ module tct_readout_writer
   always_ff @(posedge i_clk) begin
     if (i_frame_valid) begin
       rank_frame_r <= i_frame;
-      rank_present_r <= i_frame_present;
+      rank_released_r <= i_frame_released;
       rank_word_valid_r <= word_valid;
       rank_word_r <= i_word;
       rank_count_r <= count_nxt;
@@ -132,8 +133,8 @@ module tct_readout_writer
     end
   end
 
-  // Write from the first frame present since reset on, so that the index tells every later frame
-  assign write_allowed = rank_present_r || first_valid_r;
+  // Write every released frame, with or without records, and no frame that was never released
+  assign write_allowed = rank_released_r;
 
   // Write stage, which lands in phase 0
   always_ff @(posedge i_clk) begin
@@ -155,21 +156,25 @@ module tct_readout_writer
     end
   end
 
+  // Mark the rows written since reset. The reader takes a frame only from such a row, so no entry
+  // left from before a reset is taken, even for a frame that a lowered ALIGN_DELAY skips.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_written_r <= '0;
+    end else if (row_we_r) begin
+      row_written_r[index_wdata_r.frame[INDEX_ADDR_W-1:0]] <= 1'b1;
+    end
+  end
+
   // Commit the position with the write, so a reader sees both together
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_valid_r <= 1'b0;
       written_frame_r <= '0;
-      first_valid_r   <= 1'b0;
-      first_frame_r   <= '0;
     end else begin
       if (write_valid_r) begin
         written_valid_r <= 1'b1;
         written_frame_r <= index_wdata_r.frame;
-      end
-      if (row_we_r && !first_valid_r) begin
-        first_valid_r <= 1'b1;
-        first_frame_r <= index_wdata_r.frame;
       end
     end
   end
@@ -183,8 +188,7 @@ module tct_readout_writer
   assign o_step_frame = index_wdata_r.frame;
   assign o_written_valid = written_valid_r;
   assign o_written_frame = written_frame_r;
-  assign o_first_valid = first_valid_r;
-  assign o_first_frame = first_frame_r;
+  assign o_row_written = row_written_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

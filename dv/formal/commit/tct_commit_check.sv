@@ -167,8 +167,8 @@ module tct_commit_check
       && i_paddr == addr_r && i_pwdata == wdata_r && i_pstrb == strb_r));
 
   // Follow the timebase, one release per frame in phase 0 from the sync frame on
-  // A commit that lowers ALIGN_DELAY makes the release after frame C skip frames, so a skip is
-  // allowed once per commit, right after a release at or beyond C.
+  // A commit that lowers ALIGN_DELAY makes the release after frame C skip frames. A skip is
+  // allowed at every other release from C on while the commit is pending, which covers that case.
   assign rel_lag   = rel_frame - commit_frame;
   assign rel_valid = synced_r && !phase_r && i_release;
   assign rel_frame = next_r + (skip_allowed_r ? FRAME_W'(i_skip) : '0);
@@ -234,12 +234,78 @@ module tct_commit_check
     end
   end
 
+  // Induction invariants, each proved with the properties below
+  // Frame distances are taken as signed 16-bit differences, which stay far from wrapping. The
+  // access kinds are compared by value, because the formal front end takes no enum member through
+  // a hierarchical path.
+  localparam logic [3:0] KIND_SHADOW = 4'd5;
+  localparam logic [3:0] KIND_TABLE = 4'd6;
+
+  frame_t next_lag;
+  logic   shadow_write_kind;
+  logic   commit_write_kind;
+
+  assign next_lag = next_r - commit_frame;
+  assign shadow_write_kind = u_csr.write_r && (4'(u_csr.kind_r) == KIND_SHADOW
+      || 4'(u_csr.kind_r) == KIND_TABLE);
+  assign commit_write_kind = u_csr.write_r && u_csr.addr_r == REG_COMMIT
+      && u_csr.wdata_r[u_csr.COMMIT_REQUEST];
+
+  // Check that a registered shadow, table or commit write carries its commit guard
+  a_guard_kept :
+  assert property (@(posedge i_clk) !started_r || !u_csr.access_r
+      || !(shadow_write_kind || commit_write_kind) || u_csr.guarded_r);
+
+  // Check that the unit release is the release of the last cycle
+  a_unit_release :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
+      || unit_rel_frame_r + FRAME_W'(1) == next_r);
+
+  a_unit_phase :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r || phase_r);
+
+  // Check that releases approach C one frame at a time until C is reached
+  a_before_reached :
+  assert property (@(posedge i_clk) !started_r || !pending || u_csr.reached_r
+      || (u_csr.hold_count_r == '0 && (!pending_r || waiting_r)
+      && (next_lag[FRAME_W-1] ? next_lag >= -FRAME_W'(COMMIT_LEAD) : next_lag == '0)));
+
+  // Check that releases after C advance by one to 81 frames per counted release
+  a_after_reached :
+  assert property (@(posedge i_clk) !started_r || !pending || !u_csr.reached_r
+      || (!next_lag[FRAME_W-1] && next_lag > FRAME_W'(u_csr.hold_count_r)
+      && next_lag <= FRAME_W'(SKIP_MAX + 1) * (FRAME_W'(u_csr.hold_count_r) + FRAME_W'(1))));
+
+  a_pending_synced :
+  assert property (@(posedge i_clk) !started_r || !pending || synced_r);
+
+  // Check that the model waits only while its commit is pending, with the shadow values
+  a_model_waits :
+  assert property (@(posedge i_clk) !started_r || !waiting_r || (pending && pending_r
+      && model_frame_r == commit_frame && new_threshold_r == cfg.cluster.seed_threshold
+      && new_window_r == cfg.cluster.hit_window));
+
+  // Check that the unit has not evaluated C while the model waits, and has once it stops
+  a_model_not_reached :
+  assert property (@(posedge i_clk) !started_r || !waiting_r || unit_rel_valid_r
+      || next_lag[FRAME_W-1] || next_lag <= FRAME_W'(EVAL_OFFSET));
+
+  a_model_switched :
+  assert property (@(posedge i_clk) !started_r || !pending || !pending_r || waiting_r
+      || (!next_lag[FRAME_W-1] && next_lag > FRAME_W'(EVAL_OFFSET)
+      && threshold_r == cfg.cluster.seed_threshold && window_r == cfg.cluster.hit_window));
+
+  // Check that the unit holds the configuration of the model
+  a_unit_config :
+  assert property (@(posedge i_clk) !started_r || (u_seed.threshold_r == threshold_r
+      && u_seed.hit_window_r == window_r));
+
   // Every evaluated frame uses one whole configuration, the new one from frame C on
   a_whole :
   assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
       || (u_seed.threshold_sel == expected_threshold && u_seed.hit_window_sel == expected_window));
 
-  // The commit frame is 48 frames past the oldest unreleased frame
+  // The commit frame is 72 frames past the oldest unreleased frame
   a_commit_frame :
   assert property (@(posedge i_clk) !started_r || !(pending && !pending_r) || commit_frame == $past(
       rel_next

@@ -47,6 +47,7 @@ module tct_readout_check
   frame_t                     cluster_step;
   frame_t                     single_step;
   record_t [MAX_CLUSTERS-1:0] cluster_rec;
+  record_t [MAX_CLUSTERS-1:0] position_rec;
   record_t [ NUM_SINGLES-1:0] single_rec;
   cfg_t                       cfg;
 
@@ -126,11 +127,22 @@ module tct_readout_check
       .i_cluster_top      (i_cluster_top),
       .i_cluster_rec_valid(i_cluster_rec_valid),
       .i_cluster_rec      (cluster_rec),
+      .i_position_rec     (position_rec),
       .i_single_valid     (i_single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (i_single_top),
       .i_single_fire      (i_single_fire),
       .i_single_rec       (single_rec),
+      .i_pair_valid       (1'b0),
+      .i_pair_frame       ('0),
+      .i_pair_fire        ('0),
+      .i_pair_rec         ('0),
+      .i_mc_valid         (1'b0),
+      .i_mc_frame         ('0),
+      .i_mult_fire        (1'b0),
+      .i_mult_rec         ('0),
+      .i_calib_fire       ('0),
+      .i_calib_rec        ('0),
       .i_l1a_valid        (i_l1a_valid),
       .i_l1a_frame        (l1a_frame),
       .o_busy             (busy),
@@ -227,8 +239,10 @@ module tct_readout_check
     end
   end
 
+  // Position records carry no frame, so the checks below pass over them
   for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_cluster
-    assign cluster_rec[slot] = make_cluster(cluster_frame, i_cluster_top, 2'(slot));
+    assign cluster_rec[slot]  = make_cluster(cluster_frame, i_cluster_top, 2'(slot));
+    assign position_rec[slot] = {TYPE_POSITION, 55'd0};
   end
 
   for (genvar inst = 0; inst < NUM_SINGLES; inst++) begin : g_single

@@ -30,13 +30,12 @@ module tct_trig_out_check
   logic                       pending_r;
   cfg_t                       cfg;
   frame_t                     due_frame;
-  frame_t                     due_lag;
   logic                       rel_valid;
   logic                       released_any_r;
   frame_t                     last_rel_r;
   frame_t                     single_frame;
   frame_t                     hold_lag;
-  frame_t                     single_lag;
+  logic      [            4:0] released_span_r;
 
   logic                       trig_valid;
   logic      [ TRIG_BITS-1:0] trig_word;
@@ -44,6 +43,8 @@ module tct_trig_out_check
   logic                       trig_late;
   logic                       late_event;
   logic      [APB_DATA_W-1:0] mon_rdata;
+  logic                       source_valid;
+  logic      [NUM_SOURCES-1:0] source;
 
   logic                       late_mode;
   frame_t                     target;
@@ -67,6 +68,13 @@ module tct_trig_out_check
       .i_single_frame  (single_frame),
       .i_single_top    (i_single_top),
       .i_single_fire   (i_single_fire),
+      .i_pair_valid    (1'b0),
+      .i_pair_frame    ('0),
+      .i_pair_fire     ('0),
+      .i_mc_valid      (1'b0),
+      .i_mc_frame      ('0),
+      .i_mult_fire     (1'b0),
+      .i_calib_fire    ('0),
       .i_cfg           (cfg),
       .i_commit_pending(pending_r),
       .i_commit_frame  (sync_frame_r),
@@ -79,6 +87,8 @@ module tct_trig_out_check
       .o_trig_frame    (trig_frame),
       .o_trig_late     (trig_late),
       .o_late_event    (late_event),
+      .o_source_valid  (source_valid),
+      .o_source        (source),
       .o_mon_rdata     (mon_rdata)
   );
 
@@ -129,27 +139,30 @@ module tct_trig_out_check
     end
   end
 
-  // Release frame R in phase 0 of counter R + ALIGN_DELAY
+  // Release frame R in phase 0 of counter R + ALIGN_DELAY, from S on
+  // A flag rather than a frame comparison keeps the releases going after the frame count wraps.
   assign due_frame = counter_r - FRAME_W'(align_delay_r);
-  assign due_lag   = due_frame - sync_frame_r;
-  assign rel_valid = started_r && !phase_r && !due_lag[FRAME_W-1];
+  assign rel_valid = started_r && !phase_r && (released_any_r || due_frame == sync_frame_r);
 
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       released_any_r <= 1'b0;
+      released_span_r <= '0;
     end else if (rel_valid) begin
       released_any_r <= 1'b1;
       last_rel_r <= due_frame;
+      if (released_any_r && released_span_r != '1) begin
+        released_span_r <= released_span_r + 1'b1;
+      end
     end
   end
 
   // Singles of a released frame arrive after its evaluation and before its word is finalized
   assign single_frame = last_rel_r - FRAME_W'(i_single_age);
-  assign single_lag   = single_frame - sync_frame_r;
 
   assume property (@(posedge i_clk) !i_single_valid || (released_any_r && !rel_valid
       && i_single_age >= 5'(EVAL_OFFSET) && i_single_age < 5'(WORD_READY_FRAMES - 1)
-      && !single_lag[FRAME_W-1]));
+      && i_single_age <= released_span_r));
 
   // Follow one frame
   assign late_mode = latency_r < LATENCY_W'(align_delay_r) + LATENCY_W'(LATE_MARGIN);

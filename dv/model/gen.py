@@ -13,9 +13,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY,
     KIND_HIT, KIND_SYNC, LATE, LINK_EARLY_LIMIT, MISSING, OVERFLOW, PROTOCOL, WORD_READY_FRAMES,
-    AmbiguousStimulus, link_record)
+    AmbiguousStimulus, link_record, split_link_record)
 from clusters import calibrate  # noqa: E402
 from links import WRITE_DELAY  # noqa: E402
+import hist  # noqa: E402
 import position  # noqa: E402
 import regs  # noqa: E402
 from tct_model import Stimulus, Transfer, format_apb, run_model  # noqa: E402
@@ -102,6 +103,7 @@ class Generator:
         self.link_leads = {}
         self.link_plans = {}
         self.quiet_links = []
+        self.renumbered = []
         self.frame_checks = []
         self.counter_checks = []
 
@@ -833,7 +835,23 @@ class Generator:
         self.read(regs.CAL_TABLE + 4 * 7)
         physics_start = self.program(self.block_sync_frame)
         self.physics.append((physics_start, physics_start + item["frames_after"]))
+        if "sync_frame" in item:
+            self.resync(item, start, physics_start)
         return physics_start
+
+    def resync(self, item, reset_cycle, physics_start):
+        """Sync to a frame number of the case's choice after a reset, optionally realigning soon after"""
+        offset = self.block_sync_frame - item["sync_frame"]
+        self.renumbered.append((reset_cycle, offset))
+        self.log(f"frames from cycle {reset_cycle} on are numbered {offset} lower, sync to frame {item['sync_frame']}")
+
+        # Realign relative to the new physics start, which a later directed item cannot reach. The commit
+        # of the programming raised ALIGN_DELAY, so its PENDING lasts longer than commit() assumed.
+        if "realign" in item:
+            _, programmed = self.commits[-1]
+            self.pending_until = max(self.pending_until, self.release_cycle(programmed + COMMIT_HOLD))
+            realign = item["realign"]
+            self.directed_realign(realign, physics_start + realign.get("frame_offset", 0))
 
     # Position, hodoscope, pair, multiplicity, calibration and histogram settings
     def unit_registers(self):
@@ -944,7 +962,7 @@ class Generator:
             self.next_apb = max(self.next_apb, self.release_cycle(frame) + 8)
             for crystal in range(b.num_xtals):
                 self.read(regs.HIST_RATE + 4 * crystal)
-            for bin_index in range(item.get("bins", 256)):
+            for bin_index in range(hist.bins(b)):
                 self.read(regs.HIST_ENERGY + 4 * bin_index)
         else:
             return False
@@ -962,7 +980,7 @@ class Generator:
             addresses += [regs.PAIR_BASE + regs.PAIR_STRIDE * i + offset for offset in range(0, 0x30, 4)]
         for base, count in ((regs.GEO_COL, b.cols), (regs.GEO_ROW, b.rows), (regs.HODO_MATCH, 2 * b.tiles),
                             (regs.HODO_RANGE, 4 * b.tiles), (regs.SOURCE_COUNT, regs.NUM_SOURCES),
-                            (regs.HIST_RATE, b.num_xtals), (regs.HIST_ENERGY, 256 if b.name != "formal" else 16)):
+                            (regs.HIST_RATE, b.num_xtals), (regs.HIST_ENERGY, hist.bins(b))):
             addresses += [base, base + 4 * (count - 1), base + 4 * count]
         addresses += [0x1058, 0x1074, 0x1084, 0x102C]
         for address in addresses:
@@ -1036,7 +1054,29 @@ class Generator:
             if stim.l1a and cycle <= stim.l1a[-1][0]:
                 cycle = stim.l1a[-1][0] + 1
             stim.l1a.append((cycle, frame))
+        self.renumber(stim)
         return stim
+
+    def renumber(self, stim):
+        """Give sync pulses, link records and accepts after each resync the block's own frame numbers"""
+        if not self.renumbered:
+            return
+
+        def offset_at(cycle):
+            return next((offset for start, offset in reversed(self.renumbered) if cycle >= start), 0)
+
+        stim.sync = [(c, (f - offset_at(c)) & 0xFFFF) for c, f in stim.sync]
+        stim.l1a = [(c, (f - offset_at(c)) & 0xFFFF) for c, f in stim.l1a]
+        words = []
+        for cycle, link, word in stim.links:
+            offset = offset_at(cycle)
+            if offset:
+                frame, kind, last, channel, value = split_link_record(word)
+                if kind == KIND_SYNC:
+                    value = (value - offset) & 0xFFFF
+                word = link_record(frame - offset, kind, last, channel, value)
+            words.append((cycle, link, word))
+        stim.links = words
 
     def generate(self):
         self.make_table()

@@ -72,10 +72,9 @@ def layers_both_hit(build, tiles, half):
     return layer_hit(build, tiles, half, 0) and layer_hit(build, tiles, half, 1)
 
 
-def single_with_hodo(base_bits, base_passed_no_hodo, ctrl, flags):
-    """Singles decision bits 8:0 and pass with decisions 4 to 7 from the hodoscope flags"""
-    bits = (base_bits & 0x1F) | flags << 5
-    passed = base_passed_no_hodo
+def single_with_hodo(bits, passed, ctrl, flags):
+    """Singles decision bits 8:0 and pass, adding decisions 4 to 7 from the hodoscope flags"""
+    bits = (bits & 0x1F) | flags << 5
     for n in range(4):
         if ctrl >> (3 + n) & 1 and not flags >> n & 1:
             passed = False

@@ -89,7 +89,8 @@ class Link:
         frame8, kind, last, channel, value = split_link_record(word)
         check = arrival + CHECK_DELAY
         window = (check, check + COUNT_SLACK)
-        if not model.synced or arrival < model.sync_cycle or (not self.locked and kind != KIND_SYNC):
+        # A record in the cycle of the sync pulse is still unlocked
+        if not model.synced or arrival <= model.sync_cycle or (not self.locked and kind != KIND_SYNC):
             self.count(model, UNLOCKED, *window)
             return
 

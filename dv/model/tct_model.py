@@ -346,7 +346,7 @@ class Model:
             mark, hits, aux = link.release(self, cycle, frame)
             flag |= mark
             if not link.crystal:
-                self.take_hodoscope(link, hits, aux, settings, tiles, lines)
+                self.take_hodoscope(link, hits, aux, tiles, lines)
                 continue
             for channel, value in hits.items():
                 energy[CH_PER_LINK * link.index + channel] = value
@@ -396,7 +396,7 @@ class Model:
         flags = self.cluster_units(frame, settings, window, halves)
         self.histograms.add(settings.hist, halves[1], cycle + HIST_TOP)
         self.histograms.add(settings.hist, halves[0], cycle + HIST_TOP + 1)
-        records = self.cluster_records(halves)
+        records = self.cluster_records(frame, halves)
 
         # Singles
         sources = [0] * 17
@@ -458,7 +458,7 @@ class Model:
         self.multcalib = MultCalib()
         self.histograms = Histograms(self.build)
 
-    def take_hodoscope(self, link, hits, aux, settings, tiles, lines):
+    def take_hodoscope(self, link, hits, aux, tiles, lines):
         b = self.build
         first = (link.index - b.num_xlinks) * CH_PER_LINK
         for channel, value in hits.items():
@@ -472,9 +472,14 @@ class Model:
         self.aux_lines[frame] = lines
         commit_frames = [c.frame for c in self.commits]
         self.multcalib.release(frame, lines, settings.calib, commit_frames)
-        for table in (self.tile_hits, self.aux_lines, self.layers, self.pair_clusters, self.positions):
-            for old in [k for k in table if (k[0] if isinstance(k, tuple) else k) < frame - 2 * EVAL_OFFSET - 16]:
+
+        # Forget frames that no persistency, pair window or evaluation reaches
+        oldest = frame - 2 * EVAL_OFFSET - 16
+        for table in (self.tile_hits, self.aux_lines, self.layers, self.positions):
+            for old in [f for f in table if f < oldest]:
                 del table[old]
+        for key in [k for k in self.pair_clusters if k[0] < oldest]:
+            del self.pair_clusters[key]
         self.multcalib.forget_before(frame - 300)
 
     def cluster_units(self, frame, settings, window, halves):
@@ -500,11 +505,11 @@ class Model:
         self.layers[frame] = {h: hodo.layers_both_hit(b, tiles, h) for h in (0, 1)}
         return flags
 
-    def cluster_records(self, halves):
+    def cluster_records(self, frame, halves):
         """Cluster records in compact order, each followed by its position record"""
         words = []
         for top in (1, 0):
-            for cluster, pos in zip(halves[top], self.positions[halves[top][0].frame][top] if halves[top] else []):
+            for cluster, pos in zip(halves[top], self.positions[frame][top]):
                 words.append(cluster_record(self.build, cluster))
                 words.append(position_record(pos))
         return words
@@ -669,7 +674,8 @@ class Model:
     def check_overwrite(self, accept):
         """Mark an event lossy when the writer may reach its words before it is read"""
         b = self.build
-        frames_per_event = accept.slow_end - accept.fast_start
+        # Count the writer's progress from now, the slow start, since the ring already holds what it wrote before
+        frames_per_event = accept.slow_end - accept.slow_start
         first = accept.frame - accept.settings.before
         if first in self.ring_frames:
             position = self.ring_frames[first][0]

@@ -12,7 +12,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "known"]
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product,\n"
-          "# and the test named in its row must fail on that copy.\n")
+          "# and the test named in its row must fail on that copy. A row whose test reads\n"
+          "# equivalence:MODULE is instead proved equal to the RTL at that module of the formal build.\n")
 
 
 def read_table():

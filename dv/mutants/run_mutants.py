@@ -10,7 +10,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -118,13 +118,83 @@ def judge(returncode, log):
     return "build error"
 
 
+# Flatten one design of the formal build into a single module named after its side
+EQUIVALENCE_READ = """read_slang -F {tree}/rtl/formal.f -F {tree}/rtl/sim_models.f --top {scope}
+hierarchy -top {scope}
+proc
+flatten
+chformal -remove
+memory -nomap
+memory_map
+opt_clean
+rename {scope} {side}
+design -stash {side}
+"""
+
+# Compare both from the all-zero state, so that a changed reset value counts only where it is seen
+EQUIVALENCE_MITER = """design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+setundef -zero -init
+async2sync
+dffunmap
+techmap
+opt -fast -nodffe -nosdff
+abc -g AND
+opt_clean
+write_aiger -zinit miter.aig
+"""
+
+
+def prove(row, copy, scope):
+    # Build the miter of the unit as it is and as mutated, then prove it with an unbounded engine
+    script = (EQUIVALENCE_READ.format(tree=copy / "gold", scope=scope, side="gold")
+              + EQUIVALENCE_READ.format(tree=copy, scope=scope, side="gate") + EQUIVALENCE_MITER)
+    (copy / "equivalence.ys").write_text(script)
+    # Hand a miter that the reductions leave undecided to property-directed reachability
+    environment = dict(os.environ, TMPDIR="/tmp")
+    steps = [["yosys", "-q", "-l", "miter.log", "equivalence.ys"],
+             ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"],
+             ["yosys-abc", "-c", f"read_aiger sm01.aig; print_stats; pdr -T {TIMEOUT - 60}"]]
+    log = ""
+    outcome = "proof undecided"
+    for command in steps:
+        try:
+            result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIMEOUT,
+                                    env=environment)
+        except subprocess.TimeoutExpired:
+            outcome = "proof timed out"
+            break
+        log += result.stdout + result.stderr
+        if result.returncode != 0:
+            outcome = "proof error"
+            break
+        if "Networks are equivalent" in result.stdout or "Property proved" in result.stdout:
+            outcome = "proved equivalent"
+            break
+        if "Networks are not equivalent" in result.stdout or "was asserted in frame" in result.stdout:
+            outcome = "not equivalent"
+            break
+        if command[0] == "yosys-abc" and not (copy / "sm01.aig").exists():
+            break
+    (copy / "mutant.log").write_text(log)
+    return outcome
+
+
 def run(row):
     start = time.monotonic()
     row["seconds"] = 0
     copy = make_copy(row)
+    if row["test"].startswith("equivalence:"):
+        shutil.copytree(copy / "rtl", copy / "gold" / "rtl")
     problem = apply(row, copy)
     if problem:
         return row, problem
+    if row["test"].startswith("equivalence:"):
+        outcome = prove(row, copy, row["test"].partition(":")[2])
+        row["seconds"] = time.monotonic() - start
+        return row, outcome
     command = ["make", "--no-print-directory", "-C", str(copy), f'test-{row["test"]}']
 
     # Keep the caller's make settings out of the copy, so that every copy builds in its own folder
@@ -160,21 +230,29 @@ def main():
 
     failures = 0
     known = 0
+    proved = 0
+    # Start the proofs first, because they take longest, and report each row as it ends
+    rows.sort(key=lambda row: not row["test"].startswith("equivalence:"))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(run, rows):
+        for future in as_completed([pool.submit(run, row) for row in rows]):
+            row, outcome = future.result()
             # A survivor listed as a known issue is reported but does not fail the run
             note = ""
             if outcome == "survived" and row.get("known"):
                 note = f' (known issue: {row["known"]})'
                 known += 1
+            elif outcome == "proved equivalent":
+                proved += 1
             elif outcome != "killed":
                 failures += 1
             line = row.get("now", row["line"])
+            check = row["test"] if row["test"].startswith("equivalence:") else f'test-{row["test"]}'
             print(f'mutants: {row["id"]:>3} {row["unit"]:<10} {row["file"]}:{line} '
-                  f'test-{row["test"]}: {outcome}{note} ({row["seconds"]:.0f} s)', flush=True)
-    killed = len(rows) - failures - known
-    print(f"mutants: {killed} killed, {known} known survivors, {len(waived)} waived")
-    print(f"{killed} passed, {failures} failed")
+                  f'{check}: {outcome}{note} ({row["seconds"]:.0f} s)', flush=True)
+    killed = len(rows) - failures - known - proved
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {known} known survivors, "
+          f"{len(waived)} waived")
+    print(f"{killed + proved} passed, {failures} failed")
     return 1 if failures else 0
 
 

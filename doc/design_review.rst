@@ -6,7 +6,8 @@ it and had only the requirements and the architecture. They worked concrete
 cases through it and reported only faults they could show with a failing case.
 A second reading of the same kind followed. Every fault below was fixed in the
 architecture or the specification before the affected RTL was written, except
-where the table says otherwise.
+where the table says otherwise. Rows 15 to 19 come from a review of the same kind
+of the later change to the link buffer, the commit lead and the memory mapping.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -89,7 +90,7 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - The threshold-table rebuild needs about 66 cycles against a commit lead of
        64 cycles.
      - Medium
-     - Commit lead of 48 frames (96 cycles).
+     - Commit lead of 48 frames (96 cycles), since raised to 72 frames (row 17).
      - ``test-single`` (new coefficients in mid-traffic)
    * - 10
      - After a reset of the block alone, its frame counter restarts at 0 while the
@@ -120,10 +121,11 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        frames of 16 hits on one link leave the second frame's last ten hits late,
        so the buffer absorbs only about 20 records of backlog.
      - Medium
-     - Not fixed. Staging deep enough for the whole buffer costs about 1 Mbit of
-       storage in the large build. The limit is stated in the specification and
-       listed as a known issue.
-     - ``test-link_rx`` (two consecutive frames of 16 hits, whose loss it checks against the specification)
+     - Hits are checked and calibrated as they arrive and stored in the link
+       buffer, which is read whole at the release of each frame. There is no
+       staging window, so a burst that fills all 128 entries is absorbed.
+     - ``test-link_rx`` (eight frames of 16 hits at the latest arrival),
+       ``test-top-link_burst``, ``test-top-link_burst_all``
    * - 14
      - A link about 200 frames behind is compared modulo 256 with the release
        pointer, looks 56 frames early, and is merged into frames 256 later
@@ -133,3 +135,49 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        record more than 128 frames behind unlocks the link, and only a sync
        record relocks it.
      - ``test-link_rx`` (links 100 and 200 frames behind)
+   * - 15
+     - A commit lowers ``ALIGN_DELAY`` from 88 to 40. Frames ``C+1`` to ``C+48``
+       are never released, their entries stay at every buffer head and every
+       buffer overflows for good. Raising it releases ``C-47`` to ``C`` a second
+       time, empty and unflagged.
+     - High
+     - A change of ``ALIGN_DELAY`` is a realignment. Buffers and checkers are
+       flushed and the dropped entries counted, a lowered value skips frames, a
+       raised value pauses release, and no frame is released twice.
+     - ``test-top-realign_lower``, ``test-top-realign_raise``, ``test-link_rx``
+       (realignment)
+   * - 16
+     - At full load a ring banked so that the writer fills every port cycle of
+       every bank leaves the reader no cycle, so every event is truncated.
+     - High
+     - One ring row per frame, written whole in phase 0 on one-port macros.
+       Phase 1 belongs to the reader. The index holds the frame number and the
+       word count.
+     - ``test-top-full_load``, ``test-top-full_load_latency_max``,
+       ``test-readout`` (row overwrite and full-rate reads)
+   * - 17
+     - A link runs 66 frames early. Its one-hit frame is dropped as early, but
+       the checker has seen its last record, so the frame is released complete
+       and unflagged. A last hit that arrives two cycles before the release
+       passes the checker and is dropped late at the write.
+     - Medium
+     - Every drop is decided at the checker against the release pointer as it
+       will stand at the write, and a frame is complete only when its last
+       record is stored. The commit lead is 72 frames, beyond the early limit of
+       64 frames and the checker pipeline.
+     - ``test-top-link_limits``, ``test-link_rx`` (early and late limits)
+   * - 18
+     - After a reset of the block alone the counter restarts at 0 while the
+       front ends run on, so every record is early or late for good.
+     - High
+     - The frame sync input of row 10.
+     - ``test-top-reset_mid``, ``test-top-reset_burst``
+   * - 19
+     - One aux register per line on a hodoscope link that runs 10 frames early
+       keeps only the latest LED record, so the LED trigger of an earlier frame
+       is lost.
+     - Low
+     - Aux entries stay in the buffer with their frame, and the read of a
+       hodoscope link covers 16 tiles and 3 aux entries.
+     - ``test-top-link_burst_all`` (hodoscope link 10 frames early with aux
+       records in every frame)

@@ -300,7 +300,9 @@ sequence, so a link that falls far behind can never be merged into a frame 256
 later. After reset a link is unlocked. An unlocked link drops every record but a
 sync record and counts it as ``UNLOCKED``. Until the block has taken its frame
 sync, every record, sync records included, is dropped and counted as
-``UNLOCKED``. A sync record for frame ``N`` locks the link, and ``N`` is then the
+``UNLOCKED``. The sync counts as taken for records that arrive in the cycle after
+the ``i_sync_valid`` pulse or later, so a record in the pulse cycle itself is
+dropped. A sync record for frame ``N`` locks the link, and ``N`` is then the
 next frame expected. A sync record on a locked link that announces a frame other
 than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``. Locks
 and ``cur`` are kept through a realignment.
@@ -1340,8 +1342,8 @@ the beam gap.
    * - 15:0
      - Word count of the event, header and trailer included
 
-A window frame is available when it is at or after the first frame written since
-reset and its index entry still holds its frame number, that is while frame
+A window frame is available when its row has been written since reset and its
+index entry still holds its frame number, that is while frame
 ``F + INDEX_FRAMES`` has not been written. The readout checks every word against
 the writer's position as it reads it. A frame or word that is not
 available is left out and sets ``DATA_LOST``, so a word from a later frame is
@@ -1352,12 +1354,11 @@ and with ``DATA_LOST`` set. Near the limit of the index, the exact frame at whic
 data counts as lost depends on the reader's timing. Tests must
 accept either the complete frame or ``DATA_LOST``, but never a wrong word.
 
-Index entries are not cleared by reset. A frame that a lowered ``ALIGN_DELAY``
-skips keeps the entry of an older frame in its row, which is told apart by its
-frame number. When the frame numbers after a reset repeat frames written before
-it and ``ALIGN_DELAY`` is lowered within the first 2,048 frames written after
-the reset, a skipped frame can find its own number in an entry from before the
-reset, and its old records are sent. You must avoid that combination.
+Index entries are not cleared by reset, but every row has a written bit that
+reset clears. A frame that a lowered ``ALIGN_DELAY`` skips keeps the entry of an
+older frame in its row, which is told apart by its frame number, and a row not
+written since reset is never read, even when its entry holds a matching frame
+number from before the reset.
 
 Configuration
 -------------
@@ -1827,12 +1828,9 @@ same cycle, but they have no snapshot copy (see Histograms).
 
 ``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``
 of the table in "Trigger sources" is set, before the source map and the
-prescalers, whether or not the frame's word leaves. A frame is counted one cycle
-after ``TRIG_RAW_COUNT`` counts it. Frames are normally finalized in phase 0, so
-a snapshot or clear divides the frames at the same point for both. The exception
-is the catch-up of the trigger output after a lowered ``ALIGN_DELAY``, where a
-frame finalized in the phase 1 just before a snapshot or clear falls before it in
-``TRIG_RAW_COUNT`` and after it in ``SOURCE_COUNT``.
+prescalers, whether or not the frame's word leaves. A frame is counted in the
+cycle in which ``TRIG_RAW_COUNT`` counts it, so a snapshot or clear divides the
+frames at the same point for both.
 
 Histograms
 ~~~~~~~~~~
@@ -1908,11 +1906,12 @@ Reset
      - Low
 
 Reset clears the frame counter, the sync, the link locks, the link buffers and
-frame states, every counter, the queues, the ring pointers, and the shadow and
-active configuration, which take
-the reset values of the register table. Table data other than the enable bits is
-not reset. The ring contents are not reset, but nothing written before a reset is
-ever sent after it.
+frame states, every counter, the histograms, the queues, the ring pointers, and
+the shadow and active configuration, which take the reset values of the register
+table. The geometry tables return to their defaults and the hodoscope tables to
+0. Calibration table data other than the enable bits is not reset. The ring
+contents are not reset, but nothing written before a reset is ever sent after
+it.
 
 Concurrent requests
 -------------------
@@ -1924,6 +1923,8 @@ Concurrent requests
      - Outcome
    * - A link record of frame ``F`` in cycle ``T_F - 11``, or in ``T_F - 10``
      - In time, or late
+   * - A link record, sync records included, in the cycle of the frame sync pulse
+     - Dropped and counted as ``UNLOCKED``
    * - A hit checked while the release of an earlier frame frees entries
      - Entries of frames released in the arrival cycle or before are free for it
    * - The first record of frame ``C`` or later on a link and the release of frame ``C`` in one cycle

@@ -153,13 +153,6 @@ module tct_csr
         && (energy_offset >> WORD_SHIFT) < APB_ADDR_W'(HIST_BINS));
   endfunction
 
-  // Frame a has reached frame b, modulo the frame counter
-  function automatic logic frame_reached(input frame_t a, input frame_t b);
-    frame_t difference;
-    difference = a - b;
-    return !difference[FRAME_W-1];
-  endfunction
-
   logic                                       setup;
   access_e                                    setup_kind;
   logic     [ APB_DATA_W-1:0]                 setup_rdata;

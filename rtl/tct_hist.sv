@@ -26,12 +26,6 @@ module tct_hist
   localparam int ENERGY_INCR_W = $clog2(MAX_CLUSTERS + 1);
   localparam cfg_hist_t HIST_RESET = cfg_reset().hist;
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   // Bin of a cluster energy
   function automatic logic [HIST_BIN_W-1:0] energy_bin(input sum_t energy,
                                                        input logic [HIST_SHIFT_W-1:0] shift);

@@ -60,12 +60,6 @@ module tct_hodo
     logic signed [COL_W-1:0] xmin;
   } range_t;
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   // Release side
   logic                                           rel_switched_r;
   logic                                           rel_switch;

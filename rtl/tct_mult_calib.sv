@@ -93,12 +93,6 @@ module tct_mult_calib
       hodo_bottom_enable: 1'b0
   };
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   // An aux line passes when it carries a pulse at or above its threshold
   function automatic logic line_passes(input logic [RAW_W-1:0] amplitude,
                                        input logic [RAW_W-1:0] threshold);

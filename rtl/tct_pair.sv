@@ -50,12 +50,6 @@ module tct_pair
     logic   epoch;
   } half_t;
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   // Cluster energy and hit-count cut
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic energy_cut(input cluster_t cluster, input cfg_pair_t cfg);

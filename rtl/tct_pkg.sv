@@ -246,6 +246,13 @@ package tct_pkg;
     logic emin;
   } single_cuts_t;
 
+  // Frame has reached the target, within half the 16-bit frame range
+  function automatic logic frame_reached(input frame_t frame, input frame_t target);
+    frame_t difference;
+    difference = frame - target;
+    return !difference[FRAME_W-1];
+  endfunction
+
   // Signed column number X, without zero
   function automatic logic signed [COL_W-1:0] col_to_x(input logic [COL_W-1:0] col);
     if (col < COL_W'(HALF_COLS)) begin

@@ -81,12 +81,6 @@ module tct_position_geometry
     return value;
   endfunction
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   // Switch at the first frame at or after C
   assign switch_now = i_valid && i_commit_pending && !switched_r && frame_reached(
       i_frame, i_commit_frame

@@ -63,12 +63,6 @@ module tct_trig_out
   typedef logic [TRIG_BITS-1:0][SRC_W-1:0] map_t;
   typedef logic [TRIG_BITS-1:0][PRESCALE_W-1:0] prescale_t;
 
-  function automatic logic frame_reached(input frame_t frame, input frame_t target);
-    frame_t difference;
-    difference = frame - target;
-    return !difference[FRAME_W-1];
-  endfunction
-
   function automatic logic frame_after(input frame_t frame, input frame_t target);
     return frame_reached(frame, target) && (frame != target);
   endfunction

@@ -138,6 +138,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="thame")
     parser.add_argument("--unit", choices=sorted(UNITS), help="draw from this unit's files only")
+    parser.add_argument("--kind", choices=["control", "data"], help="draw lines of this kind only")
     args = parser.parse_args()
 
     existing = read_table()
@@ -153,6 +154,8 @@ def main():
 
     # Take half from control lines and half from data lines
     wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind:
+        wanted = {"control": 0, "data": 0, args.kind: args.count}
     drawn = []
     for key in order:
         row = by_key[key]

@@ -674,7 +674,7 @@ class Model:
     def check_overwrite(self, accept):
         """Mark an event lossy when the writer may reach its words before it is read"""
         b = self.build
-        # Count the writer's progress from now, the slow start, since the ring already holds what it wrote before
+        # Count the writer's progress from the slow start, because written already covers the frames before it
         frames_per_event = accept.slow_end - accept.slow_start
         first = accept.frame - accept.settings.before
         if first in self.ring_frames:

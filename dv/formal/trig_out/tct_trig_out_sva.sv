@@ -36,6 +36,7 @@ module tct_trig_out_sva
   frame_t                 latency_frame_now;
   frame_t                 since_change;
   logic   [LATENCY_W-1:0] word_latency;
+  logic                   settled_r;
 
   default clocking @(posedge i_clk);
   endclocking
@@ -79,7 +80,19 @@ module tct_trig_out_sva
   assign latency_prev_now = switching ? latency_r : latency_prev_r;
   assign latency_frame_now = switching ? i_commit_frame : latency_frame_r;
   assign since_change = o_trig_frame - latency_frame_now;
-  assign word_latency = since_change[FRAME_W-1] ? latency_prev_now : latency_now;
+  assign word_latency = (settled_r || !since_change[FRAME_W-1]) ? latency_now : latency_prev_now;
+
+  // Hold the new latency once a word of frame C or later has left, because words leave in frame
+  // order and the comparison with C wraps after 2^15 frames
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b1;
+    end else if (i_commit_pending) begin
+      settled_r <= 1'b0;
+    end else if (out_valid_r && !since_change[FRAME_W-1]) begin
+      settled_r <= 1'b1;
+    end
+  end
 
   // Words leave in frame order, so each at most once
   a_word_once :

@@ -56,11 +56,11 @@ Builds
      - 2,048
      - 8
    * - Record ring row, words (``ROW_WORDS``)
-     - 32
+     - 40
      - 32
      - 32
    * - Record ring, words (``RING_WORDS``)
-     - 65,536
+     - 81,920
      - 65,536
      - 256
    * - L1 accept queue (``L1A_DEPTH``)
@@ -1204,7 +1204,11 @@ Singles record:
    * - 15:0
      - Frame number
 
-Position record, which follows its cluster record:
+Each cluster record is followed by two position records, which carry the
+position unit's values at their full precision (see "Position"), so no field is
+rounded on its way out.
+
+Position record:
 
 .. list-table::
    :header-rows: 1
@@ -1213,25 +1217,33 @@ Position record, which follows its cluster record:
      - Field
    * - 63:55
      - Type 0x0D8
-   * - 54:41
-     - ``x`` in 1/16 mm, signed (``x >>> 2``), saturated to -8192 and 8191
-   * - 40:27
-     - ``y`` in 1/16 mm, signed (``y >>> 2``), saturated to -8192 and 8191
-   * - 26:14
-     - ``radius`` in 1/16 mm (``radius >> 2``), saturated at 8191
-   * - 13:0
-     - ``angle`` in 1/64 degree, signed (``angle >>> 2``)
+   * - 54:37
+     - ``x`` in 1/64 mm, signed
+   * - 36:19
+     - ``y`` in 1/64 mm, signed
 
-The fields ``x``, ``y``, ``radius`` and ``angle`` are those of the position unit
-(see "Position"), and the shifts round towards minus infinity. Unused bits are
-0. The pair record is given in "Pair", and the multiplicity and calibration
-records in "Multiplicity and calibration triggers".
+Polar record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:55
+     - Type 0x0D9
+   * - 54:37
+     - ``radius`` in 1/64 mm, unsigned
+   * - 36:21
+     - ``angle`` in 1/256 degree, signed
+
+Unused bits are 0. The pair record is given in "Pair", and the multiplicity and
+calibration records in "Multiplicity and calibration triggers".
 
 The records of one frame are written together into the record ring, in this
 order:
 
-1. Top clusters 0 to 3, each followed by its position record.
-2. Bottom clusters 0 to 3, each followed by its position record.
+1. Top clusters 0 to 3, each followed by its position and polar records.
+2. Bottom clusters 0 to 3, each followed by its position and polar records.
 3. For each singles instance in turn, its top and then its bottom record.
 4. One pair record for each pair instance that fired, in instance order.
 5. The multiplicity record, when source 16 is set.
@@ -1247,25 +1259,25 @@ order:
      - Multiplicity and calibration
      - Total
    * - Large
-     - 16
+     - 24
      - 8
      - 4
      - 2
-     - 30
+     - 38
    * - Small
-     - 16
+     - 24
      - 4
      - 2
      - 2
-     - 24
+     - 32
    * - Formal
-     - 16
+     - 24
      - 2
      - 1
      - 2
-     - 21
+     - 29
 
-Every frame fits one row of the record ring (``ROW_WORDS``, 32 words).
+Every frame fits one row of the record ring (``ROW_WORDS`` words).
 
 Readout
 -------
@@ -1877,6 +1889,23 @@ block is in reset.
 Reset
 -----
 
+``i_rst_n`` passes a two-stage synchronizer and a two-level registered
+distribution before it reaches the logic, so the block follows the pin
+``RESET_PIN_DELAY`` (4) cycles late. The block is in reset in cycle ``t`` when
+``i_rst_n`` was low in cycle ``t - 4``. The first cycle after reset is the first
+cycle that is not in reset. In the four cycles after the pin falls the block
+still runs normally, and in the four cycles after it rises the block is still in
+reset. A pulse of one cycle is a full reset. Outputs depend on ``i_rst_n``
+only through registers, and each output takes its reset value in the first cycle
+in reset.
+
+``i_sync_valid`` and ``i_sync_frame`` are registered at the port. The timing
+above is at the pins, so the cycle in which ``i_sync_valid`` is high is still
+phase 0 of frame ``i_sync_frame``. A pulse in a cycle in reset is ignored.
+
+The table gives what each port does in cycles in reset and in the first cycle
+after reset.
+
 .. list-table::
    :header-rows: 1
 
@@ -1945,8 +1974,10 @@ Concurrent requests
      - The bit stays set
    * - L1 accept at a full queue in the cycle an entry leaves
      - Dropped
-   * - Sync pulse and reset
-     - Reset wins
+   * - Sync pulse in a cycle in reset, including the four cycles after ``i_rst_n`` rises
+     - Ignored
+   * - Sync pulse in the four cycles after ``i_rst_n`` falls
+     - Taken, and then cleared by the reset
    * - Table write and calibration of a hit on the same entry
      - The hit uses the active copy, and the write goes to the shadow copy
    * - ``CTRL.TRIG_OUT_EN`` cleared in the cycle a word leaves

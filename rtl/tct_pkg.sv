@@ -74,6 +74,11 @@ package tct_pkg;
   localparam int LINK_LOST_LIMIT = 128;
   localparam int LINK_FAR_LIMIT = 128;
 
+  // Reset synchronizer and distribution, in cycles from the pin
+  localparam int RESET_SYNC_STAGES = 2;
+  localparam int RESET_TREE_STAGES = 2;
+  localparam int RESET_PIN_DELAY = RESET_SYNC_STAGES + RESET_TREE_STAGES;
+
   // Link receiver pipeline, in cycles from the port to the buffer write
   localparam int LINK_WRITE_CYCLES = 10;
 
@@ -232,6 +237,7 @@ package tct_pkg;
   localparam logic [TYPE_W-1:0] TYPE_MULT = 9'h0D6;
   localparam logic [TYPE_W-1:0] TYPE_MASK = 9'h0D7;
   localparam logic [TYPE_W-1:0] TYPE_POSITION = 9'h0D8;
+  localparam logic [TYPE_W-1:0] TYPE_POLAR = 9'h0D9;
 
   // Single decision bits
   typedef struct packed {
@@ -326,6 +332,27 @@ package tct_pkg;
     word[40:27] = position_field(position.y);
     word[26:14] = (radius > RADIUS_W'(8191)) ? 13'h1FFF : radius[12:0];
     word[13:0] = position_field(XY_W'(position.angle));
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Position records, each pair following its cluster record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t position_xy_record(input position_t position);
+    record_t word;
+    word = '0;
+    word[63:55] = TYPE_POSITION;
+    word[54:37] = position.x;
+    word[36:19] = position.y;
+    return word;
+  endfunction
+
+  function automatic record_t position_polar_record(input position_t position);
+    record_t word;
+    word = '0;
+    word[63:55] = TYPE_POLAR;
+    word[54:37] = position.radius;
+    word[36:21] = position.angle;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -32,6 +32,7 @@ TESTS += unit/commit_drop
 TESTS += unit/hist
 TESTS += unit/hodo
 TESTS += unit/pair
+TESTS += unit/pair_edist
 TESTS += unit/position
 
 # Modules that start a test from a random state

@@ -33,6 +33,11 @@ module tct_pair
   localparam int BOTTOM = 0;
   localparam int TOP = 1;
   localparam cfg_t CFG_RESET = cfg_reset();
+  // The energy-distance bits of a half come out EDIST_LATENCY cycles after it arrives, and the
+  // pairs take them in stage 4, so the half waits EDIST_WAIT cycles after stage 1.
+  localparam int EDIST_LATENCY = 7;
+  localparam int EDIST_WAIT = EDIST_LATENCY - 4;
+  localparam int LATENCY = 5 + EDIST_WAIT;
 
   // Cluster fields that pairs read
   typedef struct packed {
@@ -59,73 +64,81 @@ module tct_pair
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Commit switch and configuration epoch
-  logic                                                               switched_r;
-  logic                                                               switch_now;
-  logic                                                               epoch_r;
-  cfg_pair_t      [   NUM_PAIRS-1:0]                                  active_r;
-  cfg_pair_t      [   NUM_PAIRS-1:0]                                  frame_cfg;
-  half_t                                                              in_half;
+  logic                                                                  switched_r;
+  logic                                                                  switch_now;
+  logic                                                                  epoch_r;
+  cfg_pair_t      [   NUM_PAIRS-1:0]                                     active_r;
+  cfg_pair_t      [   NUM_PAIRS-1:0]                                     frame_cfg;
+  half_t                                                                 in_half;
+
+  // New half from its arrival until stage 1
+  logic           [  EDIST_WAIT-1:0]                                     wait_valid_r;
+  half_t          [  EDIST_WAIT-1:0]                                     wait_half_r;
+  logic           [  EDIST_WAIT-1:0][MAX_CLUSTERS-1:0]                   wait_cluster_valid_r;
+  lane_t          [  EDIST_WAIT-1:0][MAX_CLUSTERS-1:0]                   wait_lane_r;
+  instance_bits_t [  EDIST_WAIT-1:0][MAX_CLUSTERS-1:0]                   wait_energy_r;
+  cfg_pair_t      [  EDIST_WAIT-1:0][   NUM_PAIRS-1:0]                   wait_cfg_r;
 
   // Pipeline of the new half
-  logic                                                               s1_valid_r;
-  logic                                                               s2_valid_r;
-  logic                                                               s3_valid_r;
-  logic                                                               s4_valid_r;
-  half_t                                                              s1_half_r;
-  half_t                                                              s2_half_r;
-  half_t                                                              s3_half_r;
-  logic                                                               s4_top_r;
-  frame_t                                                             s4_frame_r;
-  logic           [MAX_CLUSTERS-1:0]                                  s1_cluster_valid_r;
-  logic           [MAX_CLUSTERS-1:0]                                  s2_cluster_valid_r;
-  logic           [MAX_CLUSTERS-1:0]                                  s3_cluster_valid_r;
-  lane_t          [MAX_CLUSTERS-1:0]                                  s1_lane_r;
-  lane_t          [MAX_CLUSTERS-1:0]                                  s2_lane_r;
-  lane_t          [MAX_CLUSTERS-1:0]                                  s3_lane_r;
-  instance_bits_t [MAX_CLUSTERS-1:0]                                  s1_energy_r;
-  instance_bits_t [MAX_CLUSTERS-1:0]                                  s2_energy_r;
-  instance_bits_t [MAX_CLUSTERS-1:0]                                  s3_energy_r;
-  cfg_pair_t      [   NUM_PAIRS-1:0]                                  s1_cfg_r;
-  cfg_pair_t      [   NUM_PAIRS-1:0]                                  s2_cfg_r;
+  logic                                                                  s1_valid_r;
+  logic                                                                  s2_valid_r;
+  logic                                                                  s3_valid_r;
+  logic                                                                  s4_valid_r;
+  half_t                                                                 s1_half_r;
+  half_t                                                                 s2_half_r;
+  half_t                                                                 s3_half_r;
+  logic                                                                  s4_top_r;
+  frame_t                                                                s4_frame_r;
+  logic           [MAX_CLUSTERS-1:0]                                     s1_cluster_valid_r;
+  logic           [MAX_CLUSTERS-1:0]                                     s2_cluster_valid_r;
+  logic           [MAX_CLUSTERS-1:0]                                     s3_cluster_valid_r;
+  lane_t          [MAX_CLUSTERS-1:0]                                     s1_lane_r;
+  lane_t          [MAX_CLUSTERS-1:0]                                     s2_lane_r;
+  lane_t          [MAX_CLUSTERS-1:0]                                     s3_lane_r;
+  instance_bits_t [MAX_CLUSTERS-1:0]                                     s1_energy_r;
+  instance_bits_t [MAX_CLUSTERS-1:0]                                     s2_energy_r;
+  instance_bits_t [MAX_CLUSTERS-1:0]                                     s3_energy_r;
+  cfg_pair_t      [   NUM_PAIRS-1:0]                                     s1_cfg_r;
+  cfg_pair_t      [   NUM_PAIRS-1:0]                                     s2_cfg_r;
 
   // Window buffers, one row per frame modulo 4 and half
-  logic           [             1:0][ROWS_KEPT-1:0]                   row_valid_r;
-  frame_t         [             1:0][ROWS_KEPT-1:0]                   row_frame_r;
-  logic           [             1:0][ROWS_KEPT-1:0]                   row_epoch_r;
-  logic           [             1:0][ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_valid_r;
-  lane_t          [             1:0][ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_lane_r;
-  instance_bits_t [             1:0][ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_energy_r;
-  instance_bits_t [             1:0][ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_edist_r;
+  logic           [             1:0][   ROWS_KEPT-1:0]                   row_valid_r;
+  frame_t         [             1:0][   ROWS_KEPT-1:0]                   row_frame_r;
+  logic           [             1:0][   ROWS_KEPT-1:0]                   row_epoch_r;
+  logic           [             1:0][   ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_valid_r;
+  lane_t          [             1:0][   ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_lane_r;
+  instance_bits_t [             1:0][   ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_energy_r;
+  instance_bits_t [             1:0][   ROWS_KEPT-1:0][MAX_CLUSTERS-1:0] slot_edist_r;
 
   // Pair arithmetic
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0]                   s2_pair_valid_r;
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0][  PAIR_SUM_W-1:0] s2_sum_r;
-  sum_t           [MAX_CLUSTERS-1:0][  ENTRIES-1:0]                   s2_diff_r;
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0][     ANGLE_W-1:0] s2_angle_diff_r;
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0]                   s2_low_new_r;
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0]                   s3_low_new_r;
-  logic           [MAX_CLUSTERS-1:0][  ENTRIES-1:0]                   s3_pair_align_r;
-  logic           [     ENTRIES-1:0]                                  s3_use_next_r;
-  logic           [      GROUPS-1:0]                                  s3_forward_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0]                   s2_pair_valid_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0][  PAIR_SUM_W-1:0] s2_sum_r;
+  sum_t           [MAX_CLUSTERS-1:0][     ENTRIES-1:0]                   s2_diff_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0][     ANGLE_W-1:0] s2_angle_diff_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0]                   s2_low_new_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0]                   s3_low_new_r;
+  logic           [MAX_CLUSTERS-1:0][     ENTRIES-1:0]                   s3_pair_align_r;
+  logic           [     ENTRIES-1:0]                                     s3_use_next_r;
+  logic           [      GROUPS-1:0]                                     s3_forward_r;
 
   // Entry views per stage
-  logic           [     ENTRIES-1:0]                                  entry_valid;
-  lane_t          [     ENTRIES-1:0]                                  entry_lane;
-  logic           [     ENTRIES-1:0]                                  entry_use_next;
-  logic           [     ENTRIES-1:0]                                  entry_align;
-  logic           [   NUM_PAIRS-1:0][  ENTRIES-1:0]                   entry_energy;
-  logic           [   NUM_PAIRS-1:0][  ENTRIES-1:0]                   entry_edist;
+  logic           [     ENTRIES-1:0]                                     entry_valid;
+  lane_t          [     ENTRIES-1:0]                                     entry_lane;
+  logic           [     ENTRIES-1:0]                                     entry_use_next;
+  logic           [     ENTRIES-1:0]                                     entry_align;
+  logic           [   NUM_PAIRS-1:0][     ENTRIES-1:0]                   entry_energy;
+  logic           [   NUM_PAIRS-1:0][     ENTRIES-1:0]                   entry_edist;
 
   // Energy-distance bits
-  logic           [MAX_CLUSTERS-1:0][    SXY_W-1:0]                   position_sx;
-  logic           [MAX_CLUSTERS-1:0][    SXY_W-1:0]                   position_sy;
-  sum_t           [MAX_CLUSTERS-1:0]                                  cluster_energy;
-  logic           [   NUM_PAIRS-1:0][          1:0][   EDIST_F_W-1:0] edist_factor;
-  sum_t           [   NUM_PAIRS-1:0][          1:0]                   edist_threshold;
-  instance_bits_t [MAX_CLUSTERS-1:0]                                  edist;
+  logic           [MAX_CLUSTERS-1:0][       SXY_W-1:0]                   position_sx;
+  logic           [MAX_CLUSTERS-1:0][       SXY_W-1:0]                   position_sy;
+  sum_t           [MAX_CLUSTERS-1:0]                                     cluster_energy;
+  logic           [   NUM_PAIRS-1:0][             1:0][   EDIST_F_W-1:0] edist_factor;
+  sum_t           [   NUM_PAIRS-1:0][             1:0]                   edist_threshold;
+  instance_bits_t [MAX_CLUSTERS-1:0]                                     edist;
 
-  logic           [   NUM_PAIRS-1:0]                                  judge_fire;
-  record_t        [   NUM_PAIRS-1:0]                                  judge_record;
+  logic           [   NUM_PAIRS-1:0]                                     judge_fire;
+  record_t        [   NUM_PAIRS-1:0]                                     judge_record;
 
   // Switch at the top half of the first frame at or after C
   assign switch_now = i_valid && i_top && i_commit_pending && !switched_r && frame_reached(
@@ -158,34 +171,52 @@ module tct_pair
     in_half.epoch = switch_now ? !epoch_r : epoch_r;
   end
 
-  // Stage 1, register the half and cut every cluster under both parameter sets
+  // Register the half and cut every cluster under both parameter sets
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      s3_valid_r <= 1'b0;
-      s4_valid_r <= 1'b0;
+      wait_valid_r <= '0;
+      s1_valid_r   <= 1'b0;
+      s2_valid_r   <= 1'b0;
+      s3_valid_r   <= 1'b0;
+      s4_valid_r   <= 1'b0;
     end else begin
-      s1_valid_r <= i_valid;
-      s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r;
-      s4_valid_r <= s3_valid_r;
+      wait_valid_r <= {wait_valid_r[EDIST_WAIT-2:0], i_valid};
+      s1_valid_r   <= wait_valid_r[EDIST_WAIT-1];
+      s2_valid_r   <= s1_valid_r;
+      s3_valid_r   <= s2_valid_r;
+      s4_valid_r   <= s3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_half_r <= in_half;
-    s1_cluster_valid_r <= i_cluster_valid;
-    s1_cfg_r <= frame_cfg;
+    wait_half_r[0] <= in_half;
+    wait_cluster_valid_r[0] <= i_cluster_valid;
+    wait_cfg_r[0] <= frame_cfg;
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      s1_lane_r[lane].energy    <= i_cluster[lane].energy;
-      s1_lane_r[lane].angle     <= i_position[lane].angle;
-      s1_lane_r[lane].align_err <= i_cluster[lane].align_err;
+      wait_lane_r[0][lane].energy    <= i_cluster[lane].energy;
+      wait_lane_r[0][lane].angle     <= i_position[lane].angle;
+      wait_lane_r[0][lane].align_err <= i_cluster[lane].align_err;
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
-        s1_energy_r[lane][inst][0] <= energy_cut(i_cluster[lane], frame_cfg[inst]);
-        s1_energy_r[lane][inst][1] <= energy_cut(i_cluster[lane], i_cfg.pair[inst]);
+        wait_energy_r[0][lane][inst][0] <= energy_cut(i_cluster[lane], frame_cfg[inst]);
+        wait_energy_r[0][lane][inst][1] <= energy_cut(i_cluster[lane], i_cfg.pair[inst]);
       end
     end
+  end
+
+  // Stage 1, the half three cycles before its energy-distance bits are ready
+  always_ff @(posedge i_clk) begin
+    for (int step = 1; step < EDIST_WAIT; step++) begin
+      wait_half_r[step]          <= wait_half_r[step-1];
+      wait_cluster_valid_r[step] <= wait_cluster_valid_r[step-1];
+      wait_lane_r[step]          <= wait_lane_r[step-1];
+      wait_energy_r[step]        <= wait_energy_r[step-1];
+      wait_cfg_r[step]           <= wait_cfg_r[step-1];
+    end
+    s1_half_r          <= wait_half_r[EDIST_WAIT-1];
+    s1_cluster_valid_r <= wait_cluster_valid_r[EDIST_WAIT-1];
+    s1_lane_r          <= wait_lane_r[EDIST_WAIT-1];
+    s1_energy_r        <= wait_energy_r[EDIST_WAIT-1];
+    s1_cfg_r           <= wait_cfg_r[EDIST_WAIT-1];
   end
 
   // Carry the new half down the pipeline
@@ -203,7 +234,7 @@ module tct_pair
     s2_cfg_r           <= s1_cfg_r;
   end
 
-  // Energy-distance bits, ready four cycles after the half
+  // Energy-distance bits, ready EDIST_LATENCY cycles after the half arrives
   always_comb begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
       position_sx[lane]    = i_position[lane].sx;
@@ -229,7 +260,7 @@ module tct_pair
       .o_pass       (edist)
   );
 
-  // Write the bottom half's clusters one cycle after it arrives
+  // Write the bottom half's clusters in stage 1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_valid_r <= '0;
@@ -436,6 +467,7 @@ module tct_pair
 
   // Track which buffered halves were formed while a commit was pending, because
   // only those carry valid pending-parameter bits
+  logic [  EDIST_WAIT-1:0]                wait_pending;
   logic                                   s1_pending;
   logic                                   s2_pending;
   logic                                   s3_pending;
@@ -443,9 +475,10 @@ module tct_pair
   logic [MAX_CLUSTERS-1:0][  ENTRIES-1:0] uses_pending;
 
   always_ff @(posedge i_clk) begin
-    s1_pending <= i_commit_pending;
-    s2_pending <= s1_pending;
-    s3_pending <= s2_pending;
+    wait_pending <= {wait_pending[EDIST_WAIT-2:0], i_commit_pending};
+    s1_pending   <= wait_pending[EDIST_WAIT-1];
+    s2_pending   <= s1_pending;
+    s3_pending   <= s2_pending;
     if (s1_valid_r && !s1_half_r.top) begin
       row_pending[BOTTOM][s1_half_r.frame[BUFFER_ROW_W-1:0]] <= s1_pending;
     end
@@ -502,7 +535,7 @@ module tct_pair
   end
 
   a_fixed_latency :
-  assert property (i_valid && !i_top |-> ##5 o_valid && (o_frame == $past(i_frame, 5)));
+  assert property (i_valid && !i_top |-> ##LATENCY o_valid && (o_frame == $past(i_frame, LATENCY)));
 
   for (genvar inst = 0; inst < NUM_PAIRS; inst++) begin : g_instance_check
     a_fire_valid :

@@ -15,54 +15,124 @@ module tct_pair_edist
     output logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][          1:0] o_pass
 );
 
+  // Every multiplier is split into partial products of a 16-bit chunk by a byte
   localparam int CHUNK_W = 16;
-  localparam int HIGH_W = SXY_W - CHUNK_W;
-  localparam int HH_W = 2 * HIGH_W;
-  localparam int HL_W = HIGH_W + CHUNK_W + 1;
-  localparam int LL_W = 2 * CHUNK_W;
-  localparam int SQUARE_W = 2 * SXY_W;
-  localparam int SQUARE_SUM_W = SQUARE_W + 2;
-  localparam int PRODUCT_W = 2 * SUM_W;
-  localparam int FACTOR_SQ_W = 2 * EDIST_F_W;
-  localparam int MARGIN_W = 2 * CHUNK_W;
-  localparam int FACTOR_CHUNKS = FACTOR_SQ_W / CHUNK_W;
-  localparam int SQUARE_CHUNKS = (SQUARE_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int PART_W = 2 * CHUNK_W;
-  localparam int EVEN_PARTS = (SQUARE_CHUNKS + 1) / 2;
-  localparam int ODD_PARTS = SQUARE_CHUNKS / 2;
-  localparam int LHS_W = FACTOR_SQ_W + SQUARE_W;
-  localparam int RHS_SHIFT = 2 * (EDIST_F_FRAC + GEO_FRAC);
-  localparam int RHS_W = 2 * MARGIN_W + RHS_SHIFT;
+  localparam int BYTE_W = 8;
+  localparam int PART_W = CHUNK_W + BYTE_W;
 
-  // Stage 1, squares of the sums split into 16-bit chunks, H - E and F^2
-  logic [MAX_CLUSTERS-1:0][1:0][HH_W-1:0] s1_hh_r;
-  logic [MAX_CLUSTERS-1:0][1:0][HL_W-1:0] s1_hl_r;
-  logic [MAX_CLUSTERS-1:0][1:0][LL_W-1:0] s1_ll_r;
-  // Keep one energy register per instance and one F^2 register per lane. Merged back into one,
-  // each would drive every multiplier of its stage and miss the clock on fan-out alone.
-  (* keep *) sum_t [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0] s1_energy_r;
+  // Squares of the sums, |v| = u + s with u = v ^ s and u below 2^(SXY_W-1)
+  localparam int MAG_W = SXY_W - 1;
+  localparam int SQUARE_W = 2 * SXY_W;
+  localparam int SQUARE_ROWS = 12;
+  localparam int SQUARE_SPLIT = SQUARE_W / 2;
+  localparam int SQUARE_CHUNKS = (SQUARE_W + CHUNK_W - 1) / CHUNK_W;
+
+  // F^2, the margin M = E * (H - E) and M^2
+  localparam int FACTOR_SQ_W = 2 * EDIST_F_W;
+  localparam int FACTOR_BYTES = FACTOR_SQ_W / BYTE_W;
+  localparam int PRODUCT_W = 2 * SUM_W;
+  localparam int MARGIN_W = 2 * CHUNK_W;
+  localparam int MARGIN_SQ_W = 2 * MARGIN_W;
+  localparam int RHS_SHIFT = 2 * (EDIST_F_FRAC + GEO_FRAC);
+
+  // F^2 * S - 2^24 * M^2 in two's complement, summed in segments for its sign
+  localparam int LHS_W = FACTOR_SQ_W + SQUARE_W;
+  localparam int LHS_ROWS = 2 * FACTOR_BYTES;
+  localparam int DIFF_W = LHS_W + 1;
+  localparam int SEG_W = 26;
+  localparam int SEGS = (DIFF_W + SEG_W - 1) / SEG_W;
+  localparam int TOP_W = DIFF_W - (SEGS - 1) * SEG_W;
+  localparam int RHS_ROW_W = DIFF_W - RHS_SHIFT;
+
+  typedef logic [DIFF_W-1:0] row_t;
+  typedef logic [1:0][DIFF_W-1:0] row_pair_t;
+
+  // One 3:2 level on three rows, carries shifted into place
+  function automatic row_pair_t add3(input row_t a, input row_t b, input row_t c);
+    row_pair_t result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // One 3:2 level on the first count rows, the rest passed through below them
+  function automatic logic [SQUARE_ROWS-1:0][DIFF_W-1:0] compress(
+      input logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows, input int count);
+    logic [SQUARE_ROWS-1:0][DIFF_W-1:0] next;
+    int groups;
+    groups = count / 3;
+    next   = '0;
+    for (int group = 0; group < groups; group++) begin
+      {next[2*group+1], next[2*group]} = add3(rows[3*group], rows[3*group+1], rows[3*group+2]);
+    end
+    for (int row = 3 * groups; row < count; row++) begin
+      next[row-groups] = rows[row];
+    end
+    return next;
+  endfunction
+
+  // One partial product, a 16-bit chunk by a byte
+  function automatic logic [PART_W-1:0] part(input logic [CHUNK_W-1:0] chunk,
+                                             input logic [BYTE_W-1:0] value);
+    return PART_W'(chunk) * PART_W'(value);
+  endfunction
+
+  // Square rows of one sum: the square of u's low 32 bits by symmetry, u's top bit and s
+  function automatic logic [5:0][SQUARE_W-1:0] square_rows(input logic [SXY_W-1:0] value);
+    logic [5:0][SQUARE_W-1:0] rows;
+    logic [MAG_W-1:0] magnitude;
+    logic sign;
+    logic top;
+    logic [CHUNK_W-1:0] low_chunk;
+    logic [CHUNK_W-1:0] high_chunk;
+    logic [3:0][BYTE_W-1:0] bytes;
+    sign = value[SXY_W-1];
+    magnitude = value[MAG_W-1:0] ^ {MAG_W{sign}};
+    top = magnitude[MAG_W-1];
+    low_chunk = magnitude[CHUNK_W-1:0];
+    high_chunk = magnitude[2*CHUNK_W-1:CHUNK_W];
+    bytes = magnitude[2*CHUNK_W-1:0];
+    rows[0] = (SQUARE_W'(part(high_chunk, bytes[2])) << (2 * CHUNK_W)) |
+        SQUARE_W'(part(low_chunk, bytes[0]));
+    rows[1] = (SQUARE_W'(part(high_chunk, bytes[3])) << (2 * CHUNK_W + BYTE_W)) |
+        (SQUARE_W'(part(low_chunk, bytes[1])) << BYTE_W);
+    rows[2] = SQUARE_W'(part(low_chunk, bytes[2])) << (CHUNK_W + 1);
+    rows[3] = SQUARE_W'(part(low_chunk, bytes[3])) << (CHUNK_W + BYTE_W + 1);
+    rows[4] = top ? SQUARE_W'(magnitude[2*CHUNK_W-1:0]) << (2 * CHUNK_W + 1) : '0;
+    // The top bit's own square, 2^64, sits clear of 2u + 1 in the last row
+    rows[5]    = (top ? SQUARE_W'(1) << (4 * CHUNK_W) : '0) | (sign ? SQUARE_W'({magnitude, 1'b1}) : '0);
+    return rows;
+  endfunction
+
+  // One byte of F^2 by the even or the odd chunks of S, which do not overlap in one row
+  function automatic row_t square_byte_row(input logic [SQUARE_CHUNKS*CHUNK_W-1:0] square,
+                                           input logic [BYTE_W-1:0] value, input int shift,
+                                           input int parity);
+    row_t row;
+    row = '0;
+    for (int chunk = parity; chunk < SQUARE_CHUNKS; chunk += 2) begin
+      row |= DIFF_W'(part(square[chunk*CHUNK_W+:CHUNK_W], value)) << (chunk * CHUNK_W + shift);
+    end
+    return row;
+  endfunction
+
+  // Stage 1, square rows, H - E and the two halves of F^2
+  logic [MAX_CLUSTERS-1:0][SQUARE_ROWS-1:0][SQUARE_W-1:0] s1_square_rows_r;
+  // Keep one energy register per instance, so that no input drives every multiplier
+  (* keep *) sum_t [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s1_energy_r;
   sum_t [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s1_distance_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s1_above_r;
-  logic [NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s1_factor_sq_r;
+  logic [NUM_PAIRS-1:0][1:0][1:0][PART_W-1:0] s1_factor_part_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        logic signed [ SXY_W-1:0] value;
-        logic signed [HIGH_W-1:0] high;
-        logic signed [ CHUNK_W:0] low;
-        value = (axis == 0) ? $signed(i_sx[lane]) : $signed(i_sy[lane]);
-        high  = value[SXY_W-1:CHUNK_W];
-        low   = $signed({1'b0, value[CHUNK_W-1:0]});
-        s1_hh_r[lane][axis] <= HH_W'(high) * HH_W'(high);
-        s1_hl_r[lane][axis] <= HL_W'(high) * HL_W'(low);
-        s1_ll_r[lane][axis] <= LL_W'(value[CHUNK_W-1:0]) * LL_W'(value[CHUNK_W-1:0]);
-      end
+      s1_square_rows_r[lane][5:0]  <= square_rows(i_sx[lane]);
+      s1_square_rows_r[lane][11:6] <= square_rows(i_sy[lane]);
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
-        s1_energy_r[lane][inst] <= i_energy[lane];
         for (int set = 0; set < 2; set++) begin
           logic above;
           above = i_threshold[inst][set] > i_energy[lane];
+          s1_energy_r[lane][inst][set] <= i_energy[lane];
           s1_distance_r[lane][inst][set] <= above ? i_threshold[inst][set] - i_energy[lane] : '0;
           s1_above_r[lane][inst][set] <= above;
         end
@@ -70,70 +140,225 @@ module tct_pair_edist
     end
     for (int inst = 0; inst < NUM_PAIRS; inst++) begin
       for (int set = 0; set < 2; set++) begin
-        s1_factor_sq_r[inst][set] <=
-            FACTOR_SQ_W'(i_factor[inst][set]) * FACTOR_SQ_W'(i_factor[inst][set]);
+        for (int half = 0; half < 2; half++) begin
+          s1_factor_part_r[inst][set][half] <= PART_W'(i_factor[inst][set])
+              * PART_W'(i_factor[inst][set][half*BYTE_W+:BYTE_W]);
+        end
       end
     end
   end
 
-  // Stage 2, SX^2 + SY^2 and the margin M = E * (H - E)
-  logic [MAX_CLUSTERS-1:0][SQUARE_W-1:0] s2_square_r;
-  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][MARGIN_W-1:0] s2_margin_r;
+  // Stage 2, square rows to four, margin rows, F^2
+  logic [MAX_CLUSTERS-1:0][3:0][SQUARE_W-1:0] s2_square_rows_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][3:0][PRODUCT_W-1:0] s2_margin_rows_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s2_above_r;
-  (* keep *) logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s2_factor_sq_r;
+  logic [NUM_PAIRS-1:0][1:0][FACTOR_SQ_W-1:0] s2_factor_sq_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      logic signed [SQUARE_SUM_W-1:0] total;
-      total = '0;
-      for (int axis = 0; axis < 2; axis++) begin
-        total += SQUARE_SUM_W'($signed(s1_hh_r[lane][axis])) <<< (2 * CHUNK_W);
-        total += SQUARE_SUM_W'($signed(s1_hl_r[lane][axis])) <<< (CHUNK_W + 1);
-        total += $signed(SQUARE_SUM_W'(s1_ll_r[lane][axis]));
+      logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+      for (int row = 0; row < SQUARE_ROWS; row++) begin
+        rows[row] = DIFF_W'(s1_square_rows_r[lane][row]);
       end
-      s2_square_r[lane] <= SQUARE_W'(total);
+      rows = compress(rows, 12);
+      rows = compress(rows, 8);
+      rows = compress(rows, 6);
+      for (int row = 0; row < 4; row++) begin
+        s2_square_rows_r[lane][row] <= SQUARE_W'(rows[row]);
+      end
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         for (int set = 0; set < 2; set++) begin
-          // The margin field holds E * (H - E), see the width check below
-          s2_margin_r[lane][inst][set] <=
-              MARGIN_W'(PRODUCT_W'(s1_distance_r[lane][inst][set]) * PRODUCT_W'(s1_energy_r[lane][inst]));
+          sum_t distance;
+          sum_t energy;
+          distance = s1_distance_r[lane][inst][set];
+          energy   = s1_energy_r[lane][inst][set];
+          s2_margin_rows_r[lane][inst][set][0] <= PRODUCT_W'(part(
+              distance[CHUNK_W-1:0], energy[BYTE_W-1:0]
+          ));
+          s2_margin_rows_r[lane][inst][set][1] <= PRODUCT_W'(part(
+              distance[CHUNK_W-1:0], energy[2*BYTE_W-1:BYTE_W]
+          )) << BYTE_W;
+          s2_margin_rows_r[lane][inst][set][2] <=
+              energy[SUM_W-1] ? PRODUCT_W'(distance[CHUNK_W-1:0]) << CHUNK_W : '0;
+          s2_margin_rows_r[lane][inst][set][3] <=
+              distance[SUM_W-1] ? PRODUCT_W'(energy) << CHUNK_W : '0;
           s2_above_r[lane][inst][set] <= s1_above_r[lane][inst][set];
         end
       end
     end
-    for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      s2_factor_sq_r[lane] <= s1_factor_sq_r;
+    for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+      for (int set = 0; set < 2; set++) begin
+        s2_factor_sq_r[inst][set] <= FACTOR_SQ_W'(s1_factor_part_r[inst][set][0])
+            + (FACTOR_SQ_W'(s1_factor_part_r[inst][set][1]) << BYTE_W);
+      end
     end
   end
 
-  // Stage 3, partial products of F^2 * S and M^2
-  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][FACTOR_CHUNKS-1:0][SQUARE_CHUNKS-1:0][PART_W-1:0]
-      s3_lhs_part_r;
-  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][2:0][PART_W-1:0] s3_rhs_part_r;
+  // Stage 3, S = SX^2 + SY^2 with the upper half summed for either carry, and M. Each
+  // instance and set takes its own copy of S and two of F^2, because a shared copy would
+  // drive every multiplier of the next stage and miss the clock on fan-out alone.
+  (* keep *) logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][SQUARE_W-1:0] s3_square_r;
+  (* keep *) logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][1:0][FACTOR_SQ_W-1:0] s3_factor_sq_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][PRODUCT_W-1:0] s3_margin_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s3_above_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      logic [SQUARE_CHUNKS*CHUNK_W-1:0] square;
-      square = (SQUARE_CHUNKS * CHUNK_W)'(s2_square_r[lane]);
+      logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+      logic [SQUARE_W-1:0] first;
+      logic [SQUARE_W-1:0] second;
+      logic [SQUARE_SPLIT:0] low;
+      logic [SQUARE_W-SQUARE_SPLIT-1:0] high;
+      logic [SQUARE_W-SQUARE_SPLIT-1:0] high_carry;
+      rows = '0;
+      for (int row = 0; row < 4; row++) begin
+        rows[row] = DIFF_W'(s2_square_rows_r[lane][row]);
+      end
+      rows = compress(rows, 4);
+      rows = compress(rows, 3);
+      first = SQUARE_W'(rows[0]);
+      second = SQUARE_W'(rows[1]);
+      low = (SQUARE_SPLIT + 1)'(first[SQUARE_SPLIT-1:0])
+          + (SQUARE_SPLIT + 1)'(second[SQUARE_SPLIT-1:0]);
+      high = first[SQUARE_W-1:SQUARE_SPLIT] + second[SQUARE_W-1:SQUARE_SPLIT];
+      high_carry = first[SQUARE_W-1:SQUARE_SPLIT] + second[SQUARE_W-1:SQUARE_SPLIT] + 1'b1;
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         for (int set = 0; set < 2; set++) begin
-          logic [MARGIN_W-1:0] margin;
-          margin = s2_margin_r[lane][inst][set];
-          for (int f = 0; f < FACTOR_CHUNKS; f++) begin
-            for (int s = 0; s < SQUARE_CHUNKS; s++) begin
-              s3_lhs_part_r[lane][inst][set][f][s] <=
-                  PART_W'(s2_factor_sq_r[lane][inst][set][f*CHUNK_W+:CHUNK_W])
-                  * PART_W'(square[s*CHUNK_W+:CHUNK_W]);
+          logic [3:0][DIFF_W-1:0] margin_rows;
+          s3_square_r[lane][inst][set] <= {
+            low[SQUARE_SPLIT] ? high_carry : high, low[SQUARE_SPLIT-1:0]
+          };
+          s3_factor_sq_r[lane][inst][set] <= {2{s2_factor_sq_r[inst][set]}};
+          for (int row = 0; row < 4; row++) begin
+            margin_rows[row] = DIFF_W'(s2_margin_rows_r[lane][inst][set][row]);
+          end
+          {margin_rows[1], margin_rows[0]} = add3(margin_rows[0], margin_rows[1], margin_rows[2]);
+          {margin_rows[1], margin_rows[0]} = add3(margin_rows[0], margin_rows[1], margin_rows[3]);
+          s3_margin_r[lane][inst][set] <= PRODUCT_W'(margin_rows[0]) + PRODUCT_W'(margin_rows[1]);
+          s3_above_r[lane][inst][set]  <= s2_above_r[lane][inst][set];
+        end
+      end
+    end
+  end
+
+  // Stage 4, partial products of F^2 * S and of M^2. Even chunks of S take the first copy
+  // of F^2 and odd chunks the second.
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][LHS_ROWS-1:0][LHS_W-1:0] s4_lhs_rows_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][3:0][MARGIN_SQ_W-1:0] s4_rhs_rows_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s4_above_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
+      for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+        for (int set = 0; set < 2; set++) begin
+          logic [SQUARE_CHUNKS*CHUNK_W-1:0] square;
+          logic [1:0][FACTOR_SQ_W-1:0] factor_sq;
+          logic [CHUNK_W-1:0] margin_low;
+          logic [CHUNK_W-1:0] margin_high;
+          logic [3:0][BYTE_W-1:0] margin_bytes;
+          square = (SQUARE_CHUNKS * CHUNK_W)'(s3_square_r[lane][inst][set]);
+          factor_sq = s3_factor_sq_r[lane][inst][set];
+          for (int index = 0; index < FACTOR_BYTES; index++) begin
+            for (int parity = 0; parity < 2; parity++) begin
+              s4_lhs_rows_r[lane][inst][set][2*index+parity] <=
+                  LHS_W'(square_byte_row(square, factor_sq[parity][index*BYTE_W+:BYTE_W],
+                                         index * BYTE_W, parity));
             end
           end
-          s3_rhs_part_r[lane][inst][set][0] <=
-              PART_W'(margin[CHUNK_W-1:0]) * PART_W'(margin[CHUNK_W-1:0]);
-          s3_rhs_part_r[lane][inst][set][1] <=
-              PART_W'(margin[CHUNK_W-1:0]) * PART_W'(margin[MARGIN_W-1:CHUNK_W]);
-          s3_rhs_part_r[lane][inst][set][2] <=
-              PART_W'(margin[MARGIN_W-1:CHUNK_W]) * PART_W'(margin[MARGIN_W-1:CHUNK_W]);
-          s3_above_r[lane][inst][set] <= s2_above_r[lane][inst][set];
+          margin_low   = s3_margin_r[lane][inst][set][CHUNK_W-1:0];
+          margin_high  = s3_margin_r[lane][inst][set][MARGIN_W-1:CHUNK_W];
+          margin_bytes = s3_margin_r[lane][inst][set][MARGIN_W-1:0];
+          s4_rhs_rows_r[lane][inst][set][0] <= (MARGIN_SQ_W'(part(
+              margin_high, margin_bytes[2]
+          )) << (2 * CHUNK_W)) | MARGIN_SQ_W'(part(
+              margin_low, margin_bytes[0]
+          ));
+          s4_rhs_rows_r[lane][inst][set][1] <= (MARGIN_SQ_W'(part(
+              margin_high, margin_bytes[3]
+          )) << (2 * CHUNK_W + BYTE_W)) | (MARGIN_SQ_W'(part(
+              margin_low, margin_bytes[1]
+          )) << BYTE_W);
+          s4_rhs_rows_r[lane][inst][set][2] <= MARGIN_SQ_W'(part(
+              margin_low, margin_bytes[2]
+          )) << (CHUNK_W + 1);
+          s4_rhs_rows_r[lane][inst][set][3] <= MARGIN_SQ_W'(part(
+              margin_low, margin_bytes[3]
+          )) << (CHUNK_W + BYTE_W + 1);
+          s4_above_r[lane][inst][set] <= s3_above_r[lane][inst][set];
+        end
+      end
+    end
+  end
+
+  // Stage 5, both sides to two rows each. The rows are kept wide enough that their sum
+  // wraps only where the difference below wraps.
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][1:0][DIFF_W-1:0] s5_lhs_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][1:0][RHS_ROW_W-1:0] s5_rhs_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s5_above_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
+      for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+        for (int set = 0; set < 2; set++) begin
+          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] lhs_rows;
+          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rhs_rows;
+          lhs_rows = '0;
+          rhs_rows = '0;
+          for (int row = 0; row < LHS_ROWS; row++) begin
+            lhs_rows[row] = DIFF_W'(s4_lhs_rows_r[lane][inst][set][row]);
+          end
+          for (int row = 0; row < 4; row++) begin
+            rhs_rows[row] = DIFF_W'(s4_rhs_rows_r[lane][inst][set][row]);
+          end
+          lhs_rows = compress(lhs_rows, 8);
+          lhs_rows = compress(lhs_rows, 6);
+          lhs_rows = compress(lhs_rows, 4);
+          lhs_rows = compress(lhs_rows, 3);
+          rhs_rows = compress(rhs_rows, 4);
+          rhs_rows = compress(rhs_rows, 3);
+          for (int row = 0; row < 2; row++) begin
+            s5_lhs_r[lane][inst][set][row] <= lhs_rows[row];
+            s5_rhs_r[lane][inst][set][row] <= RHS_ROW_W'(rhs_rows[row]);
+          end
+          s5_above_r[lane][inst][set] <= s4_above_r[lane][inst][set];
+        end
+      end
+    end
+  end
+
+  // Stage 6, F^2 * S - 2^24 * M^2 to two rows, then the segment sums. Each segment keeps
+  // its carry out and whether it is all ones, and the top one its sign for either carry in.
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][SEGS-2:0] s6_generate_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][SEGS-2:0] s6_propagate_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][1:0] s6_sign_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s6_above_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
+      for (int inst = 0; inst < NUM_PAIRS; inst++) begin
+        for (int set = 0; set < 2; set++) begin
+          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+          logic [TOP_W-1:0] top;
+          rows = '0;
+          rows[0] = s5_lhs_r[lane][inst][set][0];
+          rows[1] = s5_lhs_r[lane][inst][set][1];
+          rows[2] = ~(DIFF_W'(s5_rhs_r[lane][inst][set][0]) << RHS_SHIFT);
+          rows[3] = ~(DIFF_W'(s5_rhs_r[lane][inst][set][1]) << RHS_SHIFT);
+          // Add the two ones that complete the negations
+          rows[4] = DIFF_W'(2);
+          rows = compress(rows, 5);
+          rows = compress(rows, 4);
+          rows = compress(rows, 3);
+          for (int seg = 0; seg < SEGS - 1; seg++) begin
+            logic [SEG_W:0] sum;
+            sum = (SEG_W + 1)'(rows[0][seg*SEG_W+:SEG_W]) + (SEG_W + 1)'(rows[1][seg*SEG_W+:SEG_W]);
+            s6_generate_r[lane][inst][set][seg]  <= sum[SEG_W];
+            s6_propagate_r[lane][inst][set][seg] <= &sum[SEG_W-1:0];
+          end
+          top = rows[0][DIFF_W-1-:TOP_W] + rows[1][DIFF_W-1-:TOP_W];
+          s6_sign_r[lane][inst][set][0] <= top[TOP_W-1];
+          s6_sign_r[lane][inst][set][1] <= top[TOP_W-1] ^ (&top[TOP_W-2:0]);
+          s6_above_r[lane][inst][set]   <= s5_above_r[lane][inst][set];
         end
       end
     end
@@ -141,46 +366,27 @@ module tct_pair_edist
 
   // Pick the frame's parameters only at the end, to keep the commit switch out of
   // the multipliers
-  logic s1_use_pending_r;
-  logic s2_use_pending_r;
-  logic s3_use_pending_r;
+  logic [6:1] use_pending_r;
 
   always_ff @(posedge i_clk) begin
-    s1_use_pending_r <= i_use_pending;
-    s2_use_pending_r <= s1_use_pending_r;
-    s3_use_pending_r <= s2_use_pending_r;
+    use_pending_r <= {use_pending_r[5:1], i_use_pending};
   end
 
-  // Stage 4, compare F^2 * S with 2^24 * M^2
+  // Stage 7, carry into the top segment and the decision
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         logic [1:0] pass;
         for (int set = 0; set < 2; set++) begin
-          logic [LHS_W-1:0] lhs;
-          logic [RHS_W-1:0] rhs;
-          logic [FACTOR_CHUNKS-1:0][EVEN_PARTS*PART_W-1:0] even;
-          logic [FACTOR_CHUNKS-1:0][ODD_PARTS*PART_W-1:0] odd;
-          // Join the products of even and of odd square chunks, which do not overlap, so the
-          // compare adds four terms instead of ten
-          for (int f = 0; f < FACTOR_CHUNKS; f++) begin
-            for (int s = 0; s < SQUARE_CHUNKS; s++) begin
-              if (s % 2 == 0) begin
-                even[f][(s/2)*PART_W+:PART_W] = s3_lhs_part_r[lane][inst][set][f][s];
-              end else begin
-                odd[f][(s/2)*PART_W+:PART_W] = s3_lhs_part_r[lane][inst][set][f][s];
-              end
-            end
+          logic carry;
+          carry = 1'b0;
+          for (int seg = 0; seg < SEGS - 1; seg++) begin
+            carry = s6_generate_r[lane][inst][set][seg]
+                || (s6_propagate_r[lane][inst][set][seg] && carry);
           end
-          lhs = '0;
-          for (int f = 0; f < FACTOR_CHUNKS; f++) begin
-            lhs += (LHS_W'(even[f]) << (CHUNK_W * f)) + (LHS_W'(odd[f]) << (CHUNK_W * (f + 1)));
-          end
-          rhs = (RHS_W'({s3_rhs_part_r[lane][inst][set][2], s3_rhs_part_r[lane][inst][set][0]})
-                 + (RHS_W'(s3_rhs_part_r[lane][inst][set][1]) << (CHUNK_W + 1))) << RHS_SHIFT;
-          pass[set] = !s3_above_r[lane][inst][set] || (lhs >= LHS_W'(rhs));
+          pass[set] = !s6_above_r[lane][inst][set] || !s6_sign_r[lane][inst][set][carry];
         end
-        o_pass[lane][inst][0] <= s3_use_pending_r ? pass[1] : pass[0];
+        o_pass[lane][inst][0] <= use_pending_r[6] ? pass[1] : pass[0];
         o_pass[lane][inst][1] <= pass[1];
       end
     end
@@ -192,7 +398,12 @@ module tct_pair_edist
 
   initial begin
     a_margin_width : assert (((SUM_LIMIT * SUM_LIMIT) >>> 2) < (64'sd1 <<< MARGIN_W));
+    a_chunk_split :
+    assert (SXY_W == 2 * CHUNK_W + 2 && SUM_W == CHUNK_W + 1 && EDIST_F_W == CHUNK_W);
+    a_lhs_fits : assert (2 * MARGIN_W + RHS_SHIFT < LHS_W);
+    a_parts_apart : assert (PART_W <= 2 * CHUNK_W);
   end
+
 `endif
 
 endmodule

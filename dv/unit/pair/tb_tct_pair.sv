@@ -7,7 +7,7 @@ module tb_tct_pair;
   // Commit window as the unit sees it, in frames around C
   localparam int COMMIT_LEAD = 53;
   localparam int COMMIT_TAIL = 28;
-  localparam int LATENCY_LIMIT = 5;
+  localparam int LATENCY_LIMIT = 8;
   localparam int DRAIN_CYCLES = 32;
   localparam int MAX_REPORTS = 30;
   localparam int START_FRAME = 65500;

@@ -1,0 +1,3 @@
+../../../rtl/tct_pkg.sv
+../../../rtl/tct_pair_edist.sv
+tb_tct_pair_edist.sv

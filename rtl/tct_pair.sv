@@ -327,14 +327,17 @@ module tct_pair
         sum_t                           new_energy;
         sum_t                           old_energy;
         logic signed [ANGLE_DIFF_W-1:0] angle_diff;
+        logic signed [ANGLE_DIFF_W-1:0] angle_diff_back;
         new_energy = s1_lane_r[j].energy;
         old_energy = entry_lane[k].energy;
+        // Subtract both ways at once, so that no negation follows the subtraction
         angle_diff = ANGLE_DIFF_W'(s1_lane_r[j].angle) - ANGLE_DIFF_W'(entry_lane[k].angle);
+        angle_diff_back = ANGLE_DIFF_W'(entry_lane[k].angle) - ANGLE_DIFF_W'(s1_lane_r[j].angle);
         s2_pair_valid_r[j][k] <= s1_cluster_valid_r[j] && entry_valid[k];
         s2_sum_r[j][k] <= PAIR_SUM_W'(new_energy) + PAIR_SUM_W'(old_energy);
         s2_diff_r[j][k] <= (new_energy >= old_energy) ? new_energy - old_energy
             : old_energy - new_energy;
-        s2_angle_diff_r[j][k] <= ANGLE_W'(angle_diff[ANGLE_DIFF_W-1] ? -angle_diff : angle_diff);
+        s2_angle_diff_r[j][k] <= ANGLE_W'(angle_diff[ANGLE_DIFF_W-1] ? angle_diff_back : angle_diff);
         // The top cluster counts as the lower one on equal energy
         s2_low_new_r[j][k] <= s1_half_r.top ? (new_energy <= old_energy)
             : (new_energy < old_energy);

@@ -41,7 +41,8 @@ RANDOM_START.link_rx := tct_link_rx tct_timebase
 RANDOM_START.seed := tct_seed tct_compact
 RANDOM_START.position := tct_position tct_position_geometry
 RANDOM_START.hist := tct_hist tct_hist_bank tct_csr fakeram7_256x256 fakeram7_64x256
-RANDOM_START.hodo := tct_hodo tct_mult_calib
+RANDOM_START.hodo := tct_hodo tct_mult_calib tct_mult_calib_cosmic tct_mult_calib_pulser \
+  tct_mult_calib_window
 RANDOM_START.pair := tct_pair tct_pair_edist tct_pair_judge
 
 TEST_NAMES := $(notdir $(TESTS))

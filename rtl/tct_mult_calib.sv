@@ -33,12 +33,7 @@ module tct_mult_calib
 );
 
   localparam int COUNT_W = $clog2(MAX_CLUSTERS + 1);
-  localparam int MULT_FRAMES = 16;
-  localparam int MULT_SLOT_W = $clog2(MULT_FRAMES);
-  localparam int MULT_TAG_W = FRAME_W - MULT_SLOT_W;
   localparam int COSMIC_MAX = 256;
-  localparam logic [PULSER_W-1:0] LFSR_TAPS = 32'h8020_0003;
-  localparam logic [PULSER_W-1:0] LFSR_SEED = 32'h0000_0001;
 
   // See the hodoscope ring: a lowered ALIGN_DELAY can release up to 81 frames ahead before the
   // clusters of an evaluated frame arrive, so 128 frames keep every entry until it is read.
@@ -100,133 +95,101 @@ module tct_mult_calib
   endfunction
 
   // Release side
-  logic                                                rel_switched_r;
-  logic                                                rel_switch;
-  cfg_calib_t                                          rel_active_r;
-  cfg_calib_t                                          rel_cfg;
-  logic                                                r0_valid_r;
-  frame_t                                              r0_frame_r;
-  logic          [        NUM_AUX-1:0][     RAW_W-1:0] r0_aux_r;
-  logic                                                r0_err_r;
+  logic                                            rel_switched_r;
+  logic                                            rel_switch;
+  cfg_calib_t                                      rel_active_r;
+  cfg_calib_t                                      rel_cfg;
+  logic                                            r0_valid_r;
+  frame_t                                          r0_frame_r;
+  logic          [        NUM_AUX-1:0][ RAW_W-1:0] r0_aux_r;
+  logic                                            r0_err_r;
   // The hodoscope enables of this copy are not used, because the cluster side takes its own
   /* verilator lint_off UNUSEDSIGNAL */
-  cfg_calib_t                                          r0_cfg_r;
+  cfg_calib_t                                      r0_cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [         PULSER_W:0]                 phase_sum;
-  logic          [       PULSER_W-1:0]                 phase_r;
-  logic          [       PULSER_W-1:0]                 lfsr_r;
 
-  logic                                                r1_valid_r;
-  frame_t                                              r1_frame_r;
-  logic                                                r1_err_r;
-  logic                                                r1_led_r;
-  logic                                                r1_top_pass_r;
-  logic                                                r1_bottom_pass_r;
-  logic                                                r1_top_enable_r;
-  logic                                                r1_bottom_enable_r;
-  logic          [COSMIC_WINDOW_W-1:0]                 r1_window_r;
-  logic                                                r1_pulser_enable_r;
-  logic                                                r1_pulser_random_r;
-  logic          [       PULSER_W-1:0]                 r1_step_r;
-  logic                                                r1_carry_r;
-  frame_t                                              top_age;
-  frame_t                                              bottom_age;
+  logic                                            r1_valid_r;
+  frame_t                                          r1_frame_r;
+  logic                                            r1_err_r;
+  logic                                            r1_led_r;
+  logic                                            r1_top_pass_r;
+  logic                                            r1_bottom_pass_r;
+  logic                                            r1_top_enable_r;
+  logic                                            r1_bottom_enable_r;
+  logic          [COSMIC_WINDOW_W-1:0]             r1_window_r;
 
-  logic                                                last_top_valid_r;
-  frame_t                                              last_top_frame_r;
-  logic                                                last_bottom_valid_r;
-  frame_t                                              last_bottom_frame_r;
-
-  logic                                                r2_valid_r;
-  frame_t                                              r2_frame_r;
-  logic                                                r2_err_r;
-  logic                                                r2_led_r;
-  logic                                                r2_top_pass_r;
-  logic                                                r2_bottom_pass_r;
-  logic                                                r2_top_enable_r;
-  logic                                                r2_bottom_enable_r;
-  logic          [COSMIC_WINDOW_W-1:0]                 r2_window_r;
-  logic                                                r2_pulser_r;
-  logic                                                r2_top_known_r;
-  logic                                                r2_bottom_known_r;
-  frame_t                                              r2_top_age_r;
-  frame_t                                              r2_bottom_age_r;
-  logic                                                recent_top;
-  logic                                                recent_bottom;
-  logic                                                cosmic;
-  release_bits_t                                       ring_wentry;
+  logic                                            r2_valid_r;
+  frame_t                                          r2_frame_r;
+  logic                                            r2_err_r;
+  logic                                            r2_led_r;
+  logic                                            r2_top_pass_r;
+  logic                                            r2_bottom_pass_r;
+  logic                                            r2_pulser_r;
+  logic                                            cosmic;
+  release_bits_t                                   ring_wentry;
 
   // Release ring
-  logic          [    RING_DATA_W-1:0]                 ring_rdata;
+  logic          [    RING_DATA_W-1:0]             ring_rdata;
 
   // Cluster side
-  logic                                                cl_switched_r;
-  logic                                                cl_switch;
-  cluster_cfg_t                                        cl_active_r;
-  cluster_cfg_t                                        cl_cfg;
-  logic          [   MAX_CLUSTERS-1:0]                 cluster_pass;
-  logic                                                k0_valid_r;
-  logic                                                k0_top_r;
-  frame_t                                              k0_frame_r;
-  logic          [   MAX_CLUSTERS-1:0]                 k0_cluster_valid_r;
-  sum_t          [   MAX_CLUSTERS-1:0]                 k0_energy_r;
-  logic          [   MAX_CLUSTERS-1:0][    NHIT_W-1:0] k0_nhits_r;
-  logic          [    HODO_LAYERS-1:0]                 k0_layer_r;
-  cluster_cfg_t                                        k0_cfg_r;
-  logic          [        COUNT_W-1:0]                 cluster_count;
+  logic                                            cl_switched_r;
+  logic                                            cl_switch;
+  cluster_cfg_t                                    cl_active_r;
+  cluster_cfg_t                                    cl_cfg;
+  logic          [   MAX_CLUSTERS-1:0]             cluster_pass;
+  logic                                            k0_valid_r;
+  logic                                            k0_top_r;
+  frame_t                                          k0_frame_r;
+  logic          [   MAX_CLUSTERS-1:0]             k0_cluster_valid_r;
+  sum_t          [   MAX_CLUSTERS-1:0]             k0_energy_r;
+  logic          [   MAX_CLUSTERS-1:0][NHIT_W-1:0] k0_nhits_r;
+  logic          [    HODO_LAYERS-1:0]             k0_layer_r;
+  cluster_cfg_t                                    k0_cfg_r;
+  logic          [        COUNT_W-1:0]             cluster_count;
 
-  logic                                                k1_valid_r;
-  logic                                                k1_top_r;
-  frame_t                                              k1_frame_r;
-  logic          [        COUNT_W-1:0]                 k1_count_r;
-  logic          [    HODO_LAYERS-1:0]                 k1_layer_r;
-  cluster_cfg_t                                        k1_cfg_r;
+  logic                                            k1_valid_r;
+  logic                                            k1_top_r;
+  frame_t                                          k1_frame_r;
+  logic          [        COUNT_W-1:0]             k1_count_r;
+  logic          [    HODO_LAYERS-1:0]             k1_layer_r;
+  cluster_cfg_t                                    k1_cfg_r;
 
-  logic          [        COUNT_W-1:0]                 top_count_r;
-  logic          [    HODO_LAYERS-1:0]                 top_layer_r;
-  release_bits_t                                       top_entry_r;
+  logic          [        COUNT_W-1:0]             top_count_r;
+  logic          [    HODO_LAYERS-1:0]             top_layer_r;
+  release_bits_t                                   top_entry_r;
 
-  logic                                                k2_valid_r;
-  frame_t                                              k2_frame_r;
-  logic          [        COUNT_W-1:0]                 k2_top_count_r;
-  logic          [        COUNT_W-1:0]                 k2_bottom_count_r;
-  logic                                                k2_hodo_top_r;
-  logic                                                k2_hodo_bottom_r;
-  release_bits_t                                       k2_bits_r;
-  cluster_cfg_t                                        k2_cfg_r;
-  logic          [    MULT_FRAMES-1:1]                 k2_recent_r;
+  logic                                            k2_valid_r;
+  frame_t                                          k2_frame_r;
+  logic          [        COUNT_W-1:0]             k2_top_count_r;
+  logic          [        COUNT_W-1:0]             k2_bottom_count_r;
+  logic                                            k2_hodo_top_r;
+  logic                                            k2_hodo_bottom_r;
+  release_bits_t                                   k2_bits_r;
+  cluster_cfg_t                                    k2_cfg_r;
 
-  logic          [    MULT_FRAMES-1:0]                 hist_valid_r;
-  logic          [    MULT_FRAMES-1:0][MULT_TAG_W-1:0] hist_tag_r;
-  logic          [     MULT_TAG_W-1:0]                 frame_upper;
-  logic          [     MULT_TAG_W-1:0]                 frame_upper_before;
-  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] hist_top_r;
-  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] hist_bottom_r;
 
-  logic                                                k3_valid_r;
-  frame_t                                              k3_frame_r;
-  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] k3_top_r;
-  logic          [    MULT_FRAMES-1:0][   COUNT_W-1:0] k3_bottom_r;
-  logic                                                k3_hodo_top_r;
-  logic                                                k3_hodo_bottom_r;
-  release_bits_t                                       k3_bits_r;
-  cluster_cfg_t                                        k3_cfg_r;
-  logic          [    MULT_HALF_W-1:0]                 top_sum;
-  logic          [    MULT_HALF_W-1:0]                 bottom_sum;
+  logic                                            k3_valid_r;
+  frame_t                                          k3_frame_r;
+  logic                                            k3_hodo_top_r;
+  logic                                            k3_hodo_bottom_r;
+  release_bits_t                                   k3_bits_r;
+  cluster_cfg_t                                    k3_cfg_r;
+  logic          [    MULT_HALF_W-1:0]             top_sum;
+  logic          [    MULT_HALF_W-1:0]             bottom_sum;
 
-  logic                                                k4_valid_r;
-  frame_t                                              k4_frame_r;
-  logic          [    MULT_HALF_W-1:0]                 k4_top_sum_r;
-  logic          [    MULT_HALF_W-1:0]                 k4_bottom_sum_r;
-  logic                                                k4_hodo_top_r;
-  logic                                                k4_hodo_bottom_r;
-  release_bits_t                                       k4_bits_r;
-  cluster_cfg_t                                        k4_cfg_r;
-  logic          [   MULT_TOTAL_W-1:0]                 total_sum;
-  logic                                                mult_fire;
-  calib_fire_t                                         calib_fire;
-  calib_flags_t                                        calib_flags;
-  logic                                                align_err;
+  logic                                            k4_valid_r;
+  frame_t                                          k4_frame_r;
+  logic          [    MULT_HALF_W-1:0]             k4_top_sum_r;
+  logic          [    MULT_HALF_W-1:0]             k4_bottom_sum_r;
+  logic                                            k4_hodo_top_r;
+  logic                                            k4_hodo_bottom_r;
+  release_bits_t                                   k4_bits_r;
+  cluster_cfg_t                                    k4_cfg_r;
+  logic          [   MULT_TOTAL_W-1:0]             total_sum;
+  logic                                            mult_fire;
+  calib_fire_t                                     calib_fire;
+  calib_flags_t                                    calib_flags;
+  logic                                            align_err;
 
   // Switch at the release of the first frame at or after C
   assign rel_switch = i_rel_valid && i_commit_pending && !rel_switched_r && frame_reached(
@@ -267,22 +230,16 @@ module tct_mult_calib
   end
 
   // Step the pulser once per released frame
-  // The restart after a commit is applied when the release arrives, a cycle before the step, so
-  // that the 32-bit add has the whole stage to itself.
-  assign phase_sum = {1'b0, phase_r} + {1'b0, r0_cfg_r.pulser_step};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r <= '0;
-      lfsr_r  <= LFSR_SEED;
-    end else if (rel_switch) begin
-      phase_r <= '0;
-      lfsr_r  <= LFSR_SEED;
-    end else if (r0_valid_r) begin
-      phase_r <= phase_sum[PULSER_W-1:0];
-      lfsr_r  <= (lfsr_r >> 1) ^ (lfsr_r[0] ? LFSR_TAPS : '0);
-    end
-  end
+  tct_mult_calib_pulser u_pulser (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (rel_switch),
+      .i_step      (r0_valid_r),
+      .i_enable    (r0_cfg_r.pulser_enable),
+      .i_random    (r0_cfg_r.pulser_random),
+      .i_phase_step(r0_cfg_r.pulser_step),
+      .o_fire      (r2_pulser_r)
+  );
 
   // Stage 1, aux lines against their thresholds
   always_ff @(posedge i_clk) begin
@@ -303,40 +260,9 @@ module tct_mult_calib
     r1_bottom_enable_r <= r0_cfg_r.cosmic_bottom_enable;
     r1_window_r        <= r0_cfg_r.cosmic_window[COSMIC_WINDOW_W-1]
         ? COSMIC_WINDOW_W'(COSMIC_MAX) : r0_cfg_r.cosmic_window;
-    r1_pulser_enable_r <= r0_cfg_r.pulser_enable;
-    r1_pulser_random_r <= r0_cfg_r.pulser_random;
-    r1_step_r <= r0_cfg_r.pulser_step;
-    r1_carry_r <= phase_sum[PULSER_W];
   end
 
-  // Keep the last frame in which each cosmic line passed
-  // An entry older than the largest window is dropped, so the 16-bit frame difference never wraps.
-  assign top_age    = r1_frame_r - last_top_frame_r;
-  assign bottom_age = r1_frame_r - last_bottom_frame_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_top_valid_r    <= 1'b0;
-      last_top_frame_r    <= '0;
-      last_bottom_valid_r <= 1'b0;
-      last_bottom_frame_r <= '0;
-    end else if (r1_valid_r) begin
-      if (r1_top_pass_r) begin
-        last_top_valid_r <= 1'b1;
-        last_top_frame_r <= r1_frame_r;
-      end else if (top_age > FRAME_W'(COSMIC_MAX)) begin
-        last_top_valid_r <= 1'b0;
-      end
-      if (r1_bottom_pass_r) begin
-        last_bottom_valid_r <= 1'b1;
-        last_bottom_frame_r <= r1_frame_r;
-      end else if (bottom_age > FRAME_W'(COSMIC_MAX)) begin
-        last_bottom_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Stage 2, cosmic coincidence and the random pulser
+  // Stage 2, cosmic coincidence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r2_valid_r <= 1'b0;
@@ -347,35 +273,24 @@ module tct_mult_calib
 
   always_ff @(posedge i_clk) begin
     r2_frame_r <= r1_frame_r;
-    r2_err_r <= r1_err_r;
-    r2_led_r <= r1_led_r;
-    r2_top_pass_r <= r1_top_pass_r;
-    r2_bottom_pass_r <= r1_bottom_pass_r;
-    r2_top_enable_r <= r1_top_enable_r;
-    r2_bottom_enable_r <= r1_bottom_enable_r;
-    r2_window_r <= r1_window_r;
-    r2_pulser_r <= r1_pulser_enable_r && (r1_pulser_random_r ? (lfsr_r < r1_step_r) : r1_carry_r);
-    r2_top_known_r <= last_top_valid_r;
-    r2_bottom_known_r <= last_bottom_valid_r;
-    r2_top_age_r <= top_age;
-    r2_bottom_age_r <= bottom_age;
+    r2_err_r   <= r1_err_r;
+    r2_led_r   <= r1_led_r;
   end
 
-  assign recent_top = r2_top_known_r && (r2_top_age_r <= FRAME_W'(r2_window_r));
-  assign recent_bottom = r2_bottom_known_r && (r2_bottom_age_r <= FRAME_W'(r2_window_r));
-
-  always_comb begin
-    unique case ({
-      r2_top_enable_r, r2_bottom_enable_r
-    })
-      2'b11:
-      cosmic = (r2_top_pass_r && r2_bottom_pass_r) || (r2_top_pass_r && recent_bottom)
-          || (r2_bottom_pass_r && recent_top);
-      2'b10: cosmic = r2_top_pass_r;
-      2'b01: cosmic = r2_bottom_pass_r;
-      default: cosmic = 1'b0;
-    endcase
-  end
+  tct_mult_calib_cosmic u_cosmic (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (r1_valid_r),
+      .i_frame        (r1_frame_r),
+      .i_top_pass     (r1_top_pass_r),
+      .i_bottom_pass  (r1_bottom_pass_r),
+      .i_top_enable   (r1_top_enable_r),
+      .i_bottom_enable(r1_bottom_enable_r),
+      .i_window       (r1_window_r),
+      .o_cosmic       (cosmic),
+      .o_top_pass     (r2_top_pass_r),
+      .o_bottom_pass  (r2_bottom_pass_r)
+  );
 
   // Store the release decisions until the clusters of the frame arrive
   // Clusters come only for released frames, so every lookup finds its own entry, which an
@@ -506,53 +421,21 @@ module tct_mult_calib
     k2_cfg_r          <= k1_cfg_r;
   end
 
-  // Find the earlier frames inside the window a stage ahead, to keep the tag compares off the
-  // path of the sums
-  // An entry sits at its frame modulo 16, so only the upper frame bits are kept and compared,
-  // against the upper bits of this frame or of the one 16 frames earlier.
-  // The frame itself always counts and the history ends 15 frames back, so windows of 0 and of
-  // more than 16 frames act as 1 and 16 without a clamp of their own.
-  assign frame_upper = k1_frame_r[FRAME_W-1:MULT_SLOT_W];
-  assign frame_upper_before = frame_upper - MULT_TAG_W'(1);
-
-  always_ff @(posedge i_clk) begin
-    for (int age = 1; age < MULT_FRAMES; age++) begin
-      logic [MULT_SLOT_W-1:0] slot;
-      logic                   wrapped;
-      slot = k1_frame_r[MULT_SLOT_W-1:0] - MULT_SLOT_W'(age);
-      wrapped = k1_frame_r[MULT_SLOT_W-1:0] < MULT_SLOT_W'(age);
-      k2_recent_r[age] <= (MULT_WINDOW_W'(age) < k1_cfg_r.mult.window) && hist_valid_r[slot]
-          && (hist_tag_r[slot] == (wrapped ? frame_upper_before : frame_upper));
-    end
-  end
-
-  // Take the counts of those frames
-  always_ff @(posedge i_clk) begin
-    k3_top_r[0]    <= k2_top_count_r;
-    k3_bottom_r[0] <= k2_bottom_count_r;
-    for (int age = 1; age < MULT_FRAMES; age++) begin
-      logic [MULT_SLOT_W-1:0] slot;
-      slot = k2_frame_r[MULT_SLOT_W-1:0] - MULT_SLOT_W'(age);
-      k3_top_r[age]    <= k2_recent_r[age] ? hist_top_r[slot] : '0;
-      k3_bottom_r[age] <= k2_recent_r[age] ? hist_bottom_r[slot] : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hist_valid_r <= '0;
-    end else if (k2_valid_r) begin
-      hist_valid_r[k2_frame_r[MULT_SLOT_W-1:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (k2_valid_r) begin
-      hist_tag_r[k2_frame_r[MULT_SLOT_W-1:0]]    <= k2_frame_r[FRAME_W-1:MULT_SLOT_W];
-      hist_top_r[k2_frame_r[MULT_SLOT_W-1:0]]    <= k2_top_count_r;
-      hist_bottom_r[k2_frame_r[MULT_SLOT_W-1:0]] <= k2_bottom_count_r;
-    end
-  end
+  // Sum the counts over the window
+  tct_mult_calib_window #(
+      .COUNT_W(COUNT_W)
+  ) u_window (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_frame       (k1_frame_r),
+      .i_window      (k1_cfg_r.mult.window),
+      .i_valid       (k2_valid_r),
+      .i_write_frame (k2_frame_r),
+      .i_top_count   (k2_top_count_r),
+      .i_bottom_count(k2_bottom_count_r),
+      .o_top_sum     (top_sum),
+      .o_bottom_sum  (bottom_sum)
+  );
 
   // Stage 3, window sums
   always_ff @(posedge i_clk) begin
@@ -569,15 +452,6 @@ module tct_mult_calib
     k3_hodo_bottom_r <= k2_hodo_bottom_r;
     k3_bits_r        <= k2_bits_r;
     k3_cfg_r         <= k2_cfg_r;
-  end
-
-  always_comb begin
-    top_sum    = '0;
-    bottom_sum = '0;
-    for (int age = 0; age < MULT_FRAMES; age++) begin
-      top_sum    = top_sum + MULT_HALF_W'(k3_top_r[age]);
-      bottom_sum = bottom_sum + MULT_HALF_W'(k3_bottom_r[age]);
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -674,10 +548,6 @@ module tct_mult_calib
 
   a_release_found :
   assert property (k1_valid_r && k1_top_r |-> ring_read_frame_r == k1_frame_r);
-
-  // The LFSR never reaches its lock-up state
-  a_lfsr_nonzero :
-  assert property (lfsr_r != '0);
 
   // Outputs
   a_one_output_per_frame :

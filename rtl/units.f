@@ -22,6 +22,9 @@ tct_link_rx.sv
 tct_link_status.sv
 tct_link_table.sv
 tct_mult_calib.sv
+tct_mult_calib_cosmic.sv
+tct_mult_calib_pulser.sv
+tct_mult_calib_window.sv
 tct_pair.sv
 tct_pair_edist.sv
 tct_pair_judge.sv

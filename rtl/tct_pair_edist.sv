@@ -24,6 +24,7 @@ module tct_pair_edist
   localparam int MAG_W = SXY_W - 1;
   localparam int SQUARE_W = 2 * SXY_W;
   localparam int SQUARE_ROWS = 12;
+  localparam int MAX_ROWS = 16;
   localparam int SQUARE_SPLIT = SQUARE_W / 2;
   localparam int SQUARE_CHUNKS = (SQUARE_W + CHUNK_W - 1) / CHUNK_W;
 
@@ -37,7 +38,8 @@ module tct_pair_edist
 
   // F^2 * S - 2^24 * M^2 in two's complement, summed in segments for its sign
   localparam int LHS_W = FACTOR_SQ_W + SQUARE_W;
-  localparam int LHS_ROWS = 2 * FACTOR_BYTES;
+  localparam int LHS_ROWS = 4 * FACTOR_BYTES;
+  localparam int RHS_ROWS = 8;
   localparam int DIFF_W = LHS_W + 1;
   localparam int SEG_W = 26;
   localparam int SEGS = (DIFF_W + SEG_W - 1) / SEG_W;
@@ -56,9 +58,9 @@ module tct_pair_edist
   endfunction
 
   // One 3:2 level on the first count rows, the rest passed through below them
-  function automatic logic [SQUARE_ROWS-1:0][DIFF_W-1:0] compress(
-      input logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows, input int count);
-    logic [SQUARE_ROWS-1:0][DIFF_W-1:0] next;
+  function automatic logic [MAX_ROWS-1:0][DIFF_W-1:0] compress(
+      input logic [MAX_ROWS-1:0][DIFF_W-1:0] rows, input int count);
+    logic [MAX_ROWS-1:0][DIFF_W-1:0] next;
     int groups;
     groups = count / 3;
     next   = '0;
@@ -104,16 +106,52 @@ module tct_pair_edist
     return rows;
   endfunction
 
-  // One byte of F^2 by the even or the odd chunks of S, which do not overlap in one row
-  function automatic row_t square_byte_row(input logic [SQUARE_CHUNKS*CHUNK_W-1:0] square,
-                                           input logic [BYTE_W-1:0] value, input int shift,
-                                           input int parity);
-    row_t row;
-    row = '0;
-    for (int chunk = parity; chunk < SQUARE_CHUNKS; chunk += 2) begin
-      row |= DIFF_W'(part(square[chunk*CHUNK_W+:CHUNK_W], value)) << (chunk * CHUNK_W + shift);
+  // One partial product left as two rows, a sum and a carry, each below 2^24 because they add
+  // up to the product
+  function automatic row_pair_t part_rows(input logic [CHUNK_W-1:0] chunk,
+                                          input logic [BYTE_W-1:0] value);
+    logic [MAX_ROWS-1:0][DIFF_W-1:0] rows;
+    rows = '0;
+    for (int bit_index = 0; bit_index < BYTE_W; bit_index++) begin
+      rows[bit_index] = value[bit_index] ? DIFF_W'(chunk) << bit_index : '0;
     end
-    return row;
+    rows = compress(rows, 8);
+    rows = compress(rows, 6);
+    rows = compress(rows, 4);
+    rows = compress(rows, 3);
+    return {rows[1], rows[0]};
+  endfunction
+
+  // Both rows of a product moved into place
+  function automatic row_pair_t placed(input row_pair_t rows, input int shift);
+    return {rows[1] << shift, rows[0] << shift};
+  endfunction
+
+  // One byte of F^2 by the even or the odd chunks of S, which do not overlap in one row
+  function automatic row_pair_t square_byte_rows(input logic [SQUARE_CHUNKS*CHUNK_W-1:0] square,
+                                                 input logic [BYTE_W-1:0] value, input int shift,
+                                                 input int parity);
+    row_pair_t result;
+    result = '0;
+    for (int chunk = parity; chunk < SQUARE_CHUNKS; chunk += 2) begin
+      row_pair_t rows;
+      rows = placed(part_rows(square[chunk*CHUNK_W+:CHUNK_W], value), chunk * CHUNK_W + shift);
+      result[0] |= rows[0];
+      result[1] |= rows[1];
+    end
+    return result;
+  endfunction
+
+  // Two products of M's chunks, placed apart in one pair of rows
+  function automatic row_pair_t margin_square_rows(
+      input logic [CHUNK_W-1:0] low_chunk, input logic [BYTE_W-1:0] low_value, input int low_shift,
+      input logic [CHUNK_W-1:0] high_chunk, input logic [BYTE_W-1:0] high_value,
+      input int high_shift);
+    row_pair_t low;
+    row_pair_t high;
+    low  = placed(part_rows(low_chunk, low_value), low_shift);
+    high = placed(part_rows(high_chunk, high_value), high_shift);
+    return low | high;
   endfunction
 
   // Stage 1, square rows, H - E and the two halves of F^2
@@ -156,7 +194,7 @@ module tct_pair_edist
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+      logic [MAX_ROWS-1:0][DIFF_W-1:0] rows;
       for (int row = 0; row < SQUARE_ROWS; row++) begin
         rows[row] = DIFF_W'(s1_square_rows_r[lane][row]);
       end
@@ -204,7 +242,7 @@ module tct_pair_edist
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+      logic [MAX_ROWS-1:0][DIFF_W-1:0] rows;
       logic [SQUARE_W-1:0] first;
       logic [SQUARE_W-1:0] second;
       logic [SQUARE_SPLIT:0] low;
@@ -241,10 +279,11 @@ module tct_pair_edist
     end
   end
 
-  // Stage 4, partial products of F^2 * S and of M^2. Even chunks of S take the first copy
-  // of F^2 and odd chunks the second.
+  // Stage 4, partial products of F^2 * S and of M^2, each as a sum and a carry row so that no
+  // carry runs the length of a product. Even chunks of S take the first copy of F^2 and odd
+  // chunks the second.
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][LHS_ROWS-1:0][LHS_W-1:0] s4_lhs_rows_r;
-  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][3:0][MARGIN_SQ_W-1:0] s4_rhs_rows_r;
+  logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0][RHS_ROWS-1:0][MARGIN_SQ_W-1:0] s4_rhs_rows_r;
   logic [MAX_CLUSTERS-1:0][NUM_PAIRS-1:0][1:0] s4_above_r;
 
   always_ff @(posedge i_clk) begin
@@ -256,34 +295,30 @@ module tct_pair_edist
           logic [CHUNK_W-1:0] margin_low;
           logic [CHUNK_W-1:0] margin_high;
           logic [3:0][BYTE_W-1:0] margin_bytes;
+          logic [3:0][1:0][DIFF_W-1:0] rhs_rows;
           square = (SQUARE_CHUNKS * CHUNK_W)'(s3_square_r[lane][inst][set]);
           factor_sq = s3_factor_sq_r[lane][inst][set];
           for (int index = 0; index < FACTOR_BYTES; index++) begin
             for (int parity = 0; parity < 2; parity++) begin
-              s4_lhs_rows_r[lane][inst][set][2*index+parity] <=
-                  LHS_W'(square_byte_row(square, factor_sq[parity][index*BYTE_W+:BYTE_W],
-                                         index * BYTE_W, parity));
+              row_pair_t rows;
+              rows = square_byte_rows(square, factor_sq[parity][index*BYTE_W+:BYTE_W],
+                                      index * BYTE_W, parity);
+              s4_lhs_rows_r[lane][inst][set][4*index+2*parity]   <= LHS_W'(rows[0]);
+              s4_lhs_rows_r[lane][inst][set][4*index+2*parity+1] <= LHS_W'(rows[1]);
             end
           end
-          margin_low   = s3_margin_r[lane][inst][set][CHUNK_W-1:0];
-          margin_high  = s3_margin_r[lane][inst][set][MARGIN_W-1:CHUNK_W];
+          margin_low = s3_margin_r[lane][inst][set][CHUNK_W-1:0];
+          margin_high = s3_margin_r[lane][inst][set][MARGIN_W-1:CHUNK_W];
           margin_bytes = s3_margin_r[lane][inst][set][MARGIN_W-1:0];
-          s4_rhs_rows_r[lane][inst][set][0] <= (MARGIN_SQ_W'(part(
-              margin_high, margin_bytes[2]
-          )) << (2 * CHUNK_W)) | MARGIN_SQ_W'(part(
-              margin_low, margin_bytes[0]
-          ));
-          s4_rhs_rows_r[lane][inst][set][1] <= (MARGIN_SQ_W'(part(
-              margin_high, margin_bytes[3]
-          )) << (2 * CHUNK_W + BYTE_W)) | (MARGIN_SQ_W'(part(
-              margin_low, margin_bytes[1]
-          )) << BYTE_W);
-          s4_rhs_rows_r[lane][inst][set][2] <= MARGIN_SQ_W'(part(
-              margin_low, margin_bytes[2]
-          )) << (CHUNK_W + 1);
-          s4_rhs_rows_r[lane][inst][set][3] <= MARGIN_SQ_W'(part(
-              margin_low, margin_bytes[3]
-          )) << (CHUNK_W + BYTE_W + 1);
+          rhs_rows[0] = margin_square_rows(margin_low, margin_bytes[0], 0, margin_high,
+                                           margin_bytes[2], 2 * CHUNK_W);
+          rhs_rows[1] = margin_square_rows(margin_low, margin_bytes[1], BYTE_W, margin_high,
+                                           margin_bytes[3], 2 * CHUNK_W + BYTE_W);
+          rhs_rows[2] = placed(part_rows(margin_low, margin_bytes[2]), CHUNK_W + 1);
+          rhs_rows[3] = placed(part_rows(margin_low, margin_bytes[3]), CHUNK_W + BYTE_W + 1);
+          for (int row = 0; row < RHS_ROWS; row++) begin
+            s4_rhs_rows_r[lane][inst][set][row] <= MARGIN_SQ_W'(rhs_rows[row/2][row%2]);
+          end
           s4_above_r[lane][inst][set] <= s3_above_r[lane][inst][set];
         end
       end
@@ -300,20 +335,24 @@ module tct_pair_edist
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         for (int set = 0; set < 2; set++) begin
-          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] lhs_rows;
-          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rhs_rows;
+          logic [MAX_ROWS-1:0][DIFF_W-1:0] lhs_rows;
+          logic [MAX_ROWS-1:0][DIFF_W-1:0] rhs_rows;
           lhs_rows = '0;
           rhs_rows = '0;
           for (int row = 0; row < LHS_ROWS; row++) begin
             lhs_rows[row] = DIFF_W'(s4_lhs_rows_r[lane][inst][set][row]);
           end
-          for (int row = 0; row < 4; row++) begin
+          for (int row = 0; row < RHS_ROWS; row++) begin
             rhs_rows[row] = DIFF_W'(s4_rhs_rows_r[lane][inst][set][row]);
           end
+          lhs_rows = compress(lhs_rows, 16);
+          lhs_rows = compress(lhs_rows, 11);
           lhs_rows = compress(lhs_rows, 8);
           lhs_rows = compress(lhs_rows, 6);
           lhs_rows = compress(lhs_rows, 4);
           lhs_rows = compress(lhs_rows, 3);
+          rhs_rows = compress(rhs_rows, 8);
+          rhs_rows = compress(rhs_rows, 6);
           rhs_rows = compress(rhs_rows, 4);
           rhs_rows = compress(rhs_rows, 3);
           for (int row = 0; row < 2; row++) begin
@@ -337,7 +376,7 @@ module tct_pair_edist
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         for (int set = 0; set < 2; set++) begin
-          logic [SQUARE_ROWS-1:0][DIFF_W-1:0] rows;
+          logic [MAX_ROWS-1:0][DIFF_W-1:0] rows;
           logic [TOP_W-1:0] top;
           rows = '0;
           rows[0] = s5_lhs_r[lane][inst][set][0];

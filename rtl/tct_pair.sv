@@ -337,7 +337,8 @@ module tct_pair
         s2_sum_r[j][k] <= PAIR_SUM_W'(new_energy) + PAIR_SUM_W'(old_energy);
         s2_diff_r[j][k] <= (new_energy >= old_energy) ? new_energy - old_energy
             : old_energy - new_energy;
-        s2_angle_diff_r[j][k] <= ANGLE_W'(angle_diff[ANGLE_DIFF_W-1] ? angle_diff_back : angle_diff);
+        s2_angle_diff_r[j][k] <= ANGLE_W'(angle_diff[ANGLE_DIFF_W-1] ? angle_diff_back
+            : angle_diff);
         // The top cluster counts as the lower one on equal energy
         s2_low_new_r[j][k] <= s1_half_r.top ? (new_energy <= old_energy)
             : (new_energy < old_energy);

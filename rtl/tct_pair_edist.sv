@@ -79,7 +79,7 @@ module tct_pair_edist
     return PART_W'(chunk) * PART_W'(value);
   endfunction
 
-  // Square rows of one sum: the square of u's low 32 bits by symmetry, u's top bit and s
+  // Square rows of one sum, from the square of u's low 32 bits by symmetry, u's top bit and s
   function automatic logic [5:0][SQUARE_W-1:0] square_rows(input logic [SXY_W-1:0] value);
     logic [5:0][SQUARE_W-1:0] rows;
     logic [MAG_W-1:0] magnitude;
@@ -102,7 +102,8 @@ module tct_pair_edist
     rows[3] = SQUARE_W'(part(low_chunk, bytes[3])) << (CHUNK_W + BYTE_W + 1);
     rows[4] = top ? SQUARE_W'(magnitude[2*CHUNK_W-1:0]) << (2 * CHUNK_W + 1) : '0;
     // The top bit's own square, 2^64, sits clear of 2u + 1 in the last row
-    rows[5]    = (top ? SQUARE_W'(1) << (4 * CHUNK_W) : '0) | (sign ? SQUARE_W'({magnitude, 1'b1}) : '0);
+    rows[5] = (top ? SQUARE_W'(1) << (4 * CHUNK_W) : '0)
+        | (sign ? SQUARE_W'({magnitude, 1'b1}) : '0);
     return rows;
   endfunction
 

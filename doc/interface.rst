@@ -972,6 +972,12 @@ decisions of the first passing pair in this order:
    * - 15:0
      - Frame number ``t``
 
+A pair instance decides frame ``t`` 8 cycles after the bottom half of ``t``
+leaves the position unit. That is 55 cycles after the release of ``t`` and 3
+cycles before the release of ``t + 29``, by which every trigger source of frame
+``t`` must have arrived. The energy-distance bits take 7 of the 8 cycles, and
+the other decisions wait for them.
+
 Multiplicity and calibration triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -23,8 +23,9 @@ module tct_pair_edist
   // Squares of the sums, |v| = u + s with u = v ^ s and u below 2^(SXY_W-1)
   localparam int MAG_W = SXY_W - 1;
   localparam int SQUARE_W = 2 * SXY_W;
-  localparam int SQUARE_ROWS = 12;
-  localparam int MAX_ROWS = 16;
+  localparam int AXIS_ROWS = 10;
+  localparam int SQUARE_ROWS = 2 * AXIS_ROWS;
+  localparam int MAX_ROWS = SQUARE_ROWS;
   localparam int SQUARE_SPLIT = SQUARE_W / 2;
   localparam int SQUARE_CHUNKS = (SQUARE_W + CHUNK_W - 1) / CHUNK_W;
 
@@ -79,34 +80,6 @@ module tct_pair_edist
     return PART_W'(chunk) * PART_W'(value);
   endfunction
 
-  // Square rows of one sum, from the square of u's low 32 bits by symmetry, u's top bit and s
-  function automatic logic [5:0][SQUARE_W-1:0] square_rows(input logic [SXY_W-1:0] value);
-    logic [5:0][SQUARE_W-1:0] rows;
-    logic [MAG_W-1:0] magnitude;
-    logic sign;
-    logic top;
-    logic [CHUNK_W-1:0] low_chunk;
-    logic [CHUNK_W-1:0] high_chunk;
-    logic [3:0][BYTE_W-1:0] bytes;
-    sign = value[SXY_W-1];
-    magnitude = value[MAG_W-1:0] ^ {MAG_W{sign}};
-    top = magnitude[MAG_W-1];
-    low_chunk = magnitude[CHUNK_W-1:0];
-    high_chunk = magnitude[2*CHUNK_W-1:CHUNK_W];
-    bytes = magnitude[2*CHUNK_W-1:0];
-    rows[0] = (SQUARE_W'(part(high_chunk, bytes[2])) << (2 * CHUNK_W)) |
-        SQUARE_W'(part(low_chunk, bytes[0]));
-    rows[1] = (SQUARE_W'(part(high_chunk, bytes[3])) << (2 * CHUNK_W + BYTE_W)) |
-        (SQUARE_W'(part(low_chunk, bytes[1])) << BYTE_W);
-    rows[2] = SQUARE_W'(part(low_chunk, bytes[2])) << (CHUNK_W + 1);
-    rows[3] = SQUARE_W'(part(low_chunk, bytes[3])) << (CHUNK_W + BYTE_W + 1);
-    rows[4] = top ? SQUARE_W'(magnitude[2*CHUNK_W-1:0]) << (2 * CHUNK_W + 1) : '0;
-    // The top bit's own square, 2^64, sits clear of 2u + 1 in the last row
-    rows[5] = (top ? SQUARE_W'(1) << (4 * CHUNK_W) : '0)
-        | (sign ? SQUARE_W'({magnitude, 1'b1}) : '0);
-    return rows;
-  endfunction
-
   // One partial product left as two rows, a sum and a carry, each below 2^24 because they add
   // up to the product
   function automatic row_pair_t part_rows(input logic [CHUNK_W-1:0] chunk,
@@ -143,8 +116,8 @@ module tct_pair_edist
     return result;
   endfunction
 
-  // Two products of M's chunks, placed apart in one pair of rows
-  function automatic row_pair_t margin_square_rows(
+  // Products of a low and a high chunk, placed apart in one pair of rows
+  function automatic row_pair_t chunk_pair_rows(
       input logic [CHUNK_W-1:0] low_chunk, input logic [BYTE_W-1:0] low_value, input int low_shift,
       input logic [CHUNK_W-1:0] high_chunk, input logic [BYTE_W-1:0] high_value,
       input int high_shift);
@@ -153,6 +126,37 @@ module tct_pair_edist
     low  = placed(part_rows(low_chunk, low_value), low_shift);
     high = placed(part_rows(high_chunk, high_value), high_shift);
     return low | high;
+  endfunction
+
+  // Square rows of one sum, from the square of u's low 32 bits by symmetry, u's top bit and s
+  function automatic logic [AXIS_ROWS-1:0][SQUARE_W-1:0] square_rows(input logic [SXY_W-1:0] value);
+    logic [AXIS_ROWS-1:0][SQUARE_W-1:0] rows;
+    logic [3:0][1:0][DIFF_W-1:0] pairs;
+    logic [MAG_W-1:0] magnitude;
+    logic sign;
+    logic top;
+    logic [CHUNK_W-1:0] low_chunk;
+    logic [CHUNK_W-1:0] high_chunk;
+    logic [3:0][BYTE_W-1:0] bytes;
+    sign = value[SXY_W-1];
+    magnitude = value[MAG_W-1:0] ^ {MAG_W{sign}};
+    top = magnitude[MAG_W-1];
+    low_chunk = magnitude[CHUNK_W-1:0];
+    high_chunk = magnitude[2*CHUNK_W-1:CHUNK_W];
+    bytes = magnitude[2*CHUNK_W-1:0];
+    pairs[0] = chunk_pair_rows(low_chunk, bytes[0], 0, high_chunk, bytes[2], 2 * CHUNK_W);
+    pairs[1] =
+        chunk_pair_rows(low_chunk, bytes[1], BYTE_W, high_chunk, bytes[3], 2 * CHUNK_W + BYTE_W);
+    pairs[2] = placed(part_rows(low_chunk, bytes[2]), CHUNK_W + 1);
+    pairs[3] = placed(part_rows(low_chunk, bytes[3]), CHUNK_W + BYTE_W + 1);
+    for (int row = 0; row < 8; row++) begin
+      rows[row] = SQUARE_W'(pairs[row/2][row%2]);
+    end
+    rows[8] = top ? SQUARE_W'(magnitude[2*CHUNK_W-1:0]) << (2 * CHUNK_W + 1) : '0;
+    // The top bit's own square, 2^64, sits clear of 2u + 1 in the last row
+    rows[9] = (top ? SQUARE_W'(1) << (4 * CHUNK_W) : '0)
+        | (sign ? SQUARE_W'({magnitude, 1'b1}) : '0);
+    return rows;
   endfunction
 
   // Stage 1, square rows, H - E and the two halves of F^2
@@ -165,8 +169,8 @@ module tct_pair_edist
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < MAX_CLUSTERS; lane++) begin
-      s1_square_rows_r[lane][5:0]  <= square_rows(i_sx[lane]);
-      s1_square_rows_r[lane][11:6] <= square_rows(i_sy[lane]);
+      s1_square_rows_r[lane][AXIS_ROWS-1:0] <= square_rows(i_sx[lane]);
+      s1_square_rows_r[lane][SQUARE_ROWS-1:AXIS_ROWS] <= square_rows(i_sy[lane]);
       for (int inst = 0; inst < NUM_PAIRS; inst++) begin
         for (int set = 0; set < 2; set++) begin
           logic above;
@@ -199,9 +203,11 @@ module tct_pair_edist
       for (int row = 0; row < SQUARE_ROWS; row++) begin
         rows[row] = DIFF_W'(s1_square_rows_r[lane][row]);
       end
-      rows = compress(rows, 12);
-      rows = compress(rows, 8);
-      rows = compress(rows, 6);
+      rows = compress(rows, 20);
+      rows = compress(rows, 14);
+      rows = compress(rows, 10);
+      rows = compress(rows, 7);
+      rows = compress(rows, 5);
       for (int row = 0; row < 4; row++) begin
         s2_square_rows_r[lane][row] <= SQUARE_W'(rows[row]);
       end
@@ -311,10 +317,10 @@ module tct_pair_edist
           margin_low = s3_margin_r[lane][inst][set][CHUNK_W-1:0];
           margin_high = s3_margin_r[lane][inst][set][MARGIN_W-1:CHUNK_W];
           margin_bytes = s3_margin_r[lane][inst][set][MARGIN_W-1:0];
-          rhs_rows[0] = margin_square_rows(margin_low, margin_bytes[0], 0, margin_high,
-                                           margin_bytes[2], 2 * CHUNK_W);
-          rhs_rows[1] = margin_square_rows(margin_low, margin_bytes[1], BYTE_W, margin_high,
-                                           margin_bytes[3], 2 * CHUNK_W + BYTE_W);
+          rhs_rows[0] = chunk_pair_rows(margin_low, margin_bytes[0], 0, margin_high,
+                                        margin_bytes[2], 2 * CHUNK_W);
+          rhs_rows[1] = chunk_pair_rows(margin_low, margin_bytes[1], BYTE_W, margin_high,
+                                        margin_bytes[3], 2 * CHUNK_W + BYTE_W);
           rhs_rows[2] = placed(part_rows(margin_low, margin_bytes[2]), CHUNK_W + 1);
           rhs_rows[3] = placed(part_rows(margin_low, margin_bytes[3]), CHUNK_W + BYTE_W + 1);
           for (int row = 0; row < RHS_ROWS; row++) begin

@@ -47,10 +47,14 @@ class Build:
     link_buffer: int
     trig_ring: int
     index_frames: int
-    ring_words: int
+    row_words: int
     l1a_depth: int
     latency_min: int
     latency_max: int
+
+    @property
+    def ring_words(self):
+        return self.index_frames * self.row_words
 
     @property
     def num_xtals(self):
@@ -122,9 +126,9 @@ class Build:
 
 
 BUILDS = {
-    "large": Build("large", 62, 16, 12, 4, 4, 128, 1024, 2048, 65536, 16, 16, 1024),
-    "small": Build("small", 24, 8, 5, 2, 2, 128, 1024, 2048, 32768, 16, 16, 1024),
-    "formal": Build("formal", 4, 4, 2, 1, 1, 8, 8, 8, 64, 2, 4, 8),
+    "large": Build("large", 62, 16, 12, 4, 4, 128, 1024, 2048, 40, 16, 16, 1024),
+    "small": Build("small", 24, 8, 5, 2, 2, 128, 1024, 2048, 32, 16, 16, 1024),
+    "formal": Build("formal", 4, 4, 2, 1, 1, 8, 8, 8, 32, 2, 4, 8),
 }
 
 

@@ -151,16 +151,33 @@ def float_position(sx, sy, energy):
     return x, y, math.hypot(x, y), angle
 
 
-# Record following each cluster record
-def saturate(value, bits):
-    low, high = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
-    return min(max(value, low), high) & ((1 << bits) - 1)
+# Records following each cluster record, at full precision
+TYPE_POLAR = 0x0D9
+XY_BITS = 18
+RADIUS_BITS = 18
+ANGLE_BITS = 16
 
 
-def position_record(pos):
-    word = TYPE_POSITION << 55
-    word |= saturate(pos.x >> 2, 14) << 41
-    word |= saturate(pos.y >> 2, 14) << 27
-    word |= min(pos.radius >> 2, 8191) << 14
-    word |= saturate(pos.angle >> 2, 14)
-    return word
+def position_records(pos):
+    """Position and polar records of one cluster"""
+    mask_xy = (1 << XY_BITS) - 1
+    xy = TYPE_POSITION << 55 | (pos.x & mask_xy) << 37 | (pos.y & mask_xy) << 19
+    polar = TYPE_POLAR << 55 | (pos.radius & ((1 << RADIUS_BITS) - 1)) << 37
+    polar |= (pos.angle & ((1 << ANGLE_BITS) - 1)) << 21
+    return [xy, polar]
+
+
+def signed_field(word, low, bits):
+    value = word >> low & ((1 << bits) - 1)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def split_position_records(xy, polar):
+    """(x, y, radius, angle) in their record units, 1/64 mm and 1/256 degree"""
+    if xy >> 55 != TYPE_POSITION or polar >> 55 != TYPE_POLAR:
+        raise ValueError(f"not a position and polar record pair: {xy:016x} {polar:016x}")
+    x = signed_field(xy, 37, XY_BITS)
+    y = signed_field(xy, 19, XY_BITS)
+    radius = polar >> 37 & ((1 << RADIUS_BITS) - 1)
+    angle = signed_field(polar, 21, ANGLE_BITS)
+    return x, y, radius, angle

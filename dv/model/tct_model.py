@@ -20,7 +20,7 @@ import hodo  # noqa: E402
 from hist import Histograms  # noqa: E402
 from multcalib import MultCalib  # noqa: E402
 from pair import PairCluster, evaluate_pairs  # noqa: E402
-from position import cluster_position, position_record  # noqa: E402
+from position import cluster_position, position_records  # noqa: E402
 import regs  # noqa: E402
 from regs import Counters, RegisterMap, Settings  # noqa: E402
 
@@ -506,12 +506,12 @@ class Model:
         return flags
 
     def cluster_records(self, frame, halves):
-        """Cluster records in compact order, each followed by its position record"""
+        """Cluster records in compact order, each followed by its position and polar records"""
         words = []
         for top in (1, 0):
             for cluster, pos in zip(halves[top], self.positions[frame][top]):
                 words.append(cluster_record(self.build, cluster))
-                words.append(position_record(pos))
+                words.extend(position_records(pos))
         return words
 
     def single_with_hodo(self, config, cluster, flags):
@@ -570,6 +570,8 @@ class Model:
         if frame not in self.released:
             return
         words = self.pending_records.pop(frame, [])
+        if len(words) > self.build.row_words:
+            raise AssertionError(f"frame {frame} has {len(words)} records, more than one row holds")
         self.ring_frames[frame] = (self.ring_position, words, cycle, True)
         self.written_order.append(frame)
         self.ring_position += len(words)

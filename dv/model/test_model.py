@@ -19,7 +19,8 @@ from hodo import layer_hits, persistent  # noqa: E402
 from multcalib import MultCalib, Pulser, lfsr_step  # noqa: E402
 from pair import PairCluster, candidate_pairs, decisions, edist_pass  # noqa: E402
 from position import (  # noqa: E402
-    default_columns, default_rows, float_position, line_sums, position, reciprocal, weighted_sums)
+    ANGLE_LIMIT, RADIUS_MAX, XY_MAX, XY_MIN, Position, default_columns, default_rows, float_position,
+    line_sums, position, position_records, reciprocal, split_position_records, weighted_sums)
 
 
 def calibrate_exact(raw, pedestal, gain, nsamples):
@@ -95,7 +96,7 @@ def test_pde_exact_boundary():
 
 
 # Seed rule
-TINY = Build("tiny", 5, 4, 2, 1, 1, 8, 8, 8, 64, 2, 4, 8)
+TINY = Build("tiny", 5, 4, 2, 1, 1, 8, 8, 8, 32, 2, 4, 8)
 
 
 def brute_seeds(build, energies, candidate, window, threshold):
@@ -275,6 +276,57 @@ def test_position_extremes():
     assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES
     pos = position(0, 0, 100)
     assert (pos.x, pos.y, pos.radius, pos.angle) == (0, 0, 0, 0)
+
+
+# Position and polar records, built here from bit strings
+def bits(value, width):
+    return format(value & ((1 << width) - 1), f"0{width}b")
+
+
+def records_from_bits(pos):
+    xy = "011011000" + bits(pos.x, 18) + bits(pos.y, 18) + "0" * 19
+    polar = "011011001" + bits(pos.radius, 18) + bits(pos.angle, 16) + "0" * 21
+    assert len(xy) == len(polar) == 64
+    return [int(xy, 2), int(polar, 2)]
+
+
+def test_position_records_layout():
+    rng = random.Random(40)
+    cases = [(x, y, r, a) for x in (XY_MIN, -1, 0, 1, XY_MAX) for y in (XY_MIN, -1, 0, XY_MAX)
+             for r in (0, 1, RADIUS_MAX) for a in (-ANGLE_LIMIT, -1, 0, 1, ANGLE_LIMIT)]
+    cases += [(rng.randint(XY_MIN, XY_MAX), rng.randint(XY_MIN, XY_MAX), rng.randint(0, RADIUS_MAX),
+               rng.randint(-ANGLE_LIMIT, ANGLE_LIMIT)) for _ in range(5000)]
+    for x, y, radius, angle in cases:
+        pos = Position(0, 0, x, y, radius, angle)
+        words = position_records(pos)
+        assert words == records_from_bits(pos)
+        assert split_position_records(*words) == (x, y, radius, angle)
+
+
+def test_position_records_keep_full_precision():
+    rng = random.Random(41)
+    worst = [0.0] * 4
+    for _ in range(20000):
+        energy = rng.randrange(1, 1 << 17)
+        sx = rng.randrange(-2047 * 16, 2047 * 16) * energy + rng.randrange(energy)
+        sy = rng.randrange(-2047 * 16, 2047 * 16) * energy + rng.randrange(energy)
+        pos = position(sx, sy, energy)
+        x, y, radius, angle = split_position_records(*position_records(pos))
+        assert (x, y, radius, angle) == (pos.x, pos.y, pos.radius, pos.angle)
+        exact = float_position(sx, sy, energy)
+        for k, (field, scale) in enumerate(zip((x, y, radius, angle), (64, 64, 64, 256))):
+            worst[k] = max(worst[k], abs(field / scale - exact[k]))
+    assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES
+
+
+@pytest.mark.parametrize("name,row_words,ring_words", [("large", 40, 81920), ("small", 32, 65536),
+                                                       ("formal", 32, 256)])
+def test_frame_fits_row(name, row_words, ring_words):
+    build = BUILDS[name]
+    assert (build.row_words, build.ring_words) == (row_words, ring_words)
+    clusters = 2 * 4 * 3
+    most = clusters + 2 * build.num_singles + build.num_pairs + 2
+    assert most <= build.row_words
 
 
 # Energy-distance against rational and decimal arithmetic

@@ -19,6 +19,9 @@ E_MAX = 8191
 SUM_MASK = (1 << 17) - 1
 ID_VALUE = 0x54435450
 
+# Cycles from i_rst_n to the block, so cycles 0 to 3 after the initial reset are still in reset
+RESET_PIN_DELAY = 4
+
 # Record types
 TYPE_HEADER = 0x0D0
 TYPE_TRAILER = 0x0D1

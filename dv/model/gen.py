@@ -12,8 +12,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import (  # noqa: E402
     BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY,
-    KIND_HIT, KIND_SYNC, LATE, LINK_EARLY_LIMIT, MISSING, OVERFLOW, PROTOCOL, WORD_READY_FRAMES,
-    AmbiguousStimulus, link_record, split_link_record)
+    KIND_HIT, KIND_SYNC, LATE, LINK_EARLY_LIMIT, MISSING, OVERFLOW, PROTOCOL, RESET_PIN_DELAY,
+    WORD_READY_FRAMES, AmbiguousStimulus, link_record, split_link_record)
 from clusters import calibrate  # noqa: E402
 from links import WRITE_DELAY  # noqa: E402
 import hist  # noqa: E402
@@ -81,7 +81,7 @@ class Generator:
         self.build = build
         self.rng = random.Random(self.case["seed"])
         self.apb = []
-        self.next_apb = 2
+        self.next_apb = RESET_PIN_DELAY
         self.energy = {}
         self.quiet = []
         self.link_edits = []
@@ -91,6 +91,7 @@ class Generator:
         self.sync = []
         self.l1a = []
         self.first_after_reset = []
+        self.last_in_reset = []
         self.directed_accepts = []
         self.extra_tail = 0
         self.pending_until = 0
@@ -403,7 +404,7 @@ class Generator:
             lead = self.rng.randint(LEAD_MIN, LEAD_MAX)
             sync_offset = self.rng.randrange(SYNC_EVERY)
             lead = self.link_leads.get(link, lead)
-            cycle = 2
+            cycle = RESET_PIN_DELAY
             frame = self.counter_at(2) - 48 + lead
             synced_once = False
             while frame < last_frame:
@@ -435,7 +436,7 @@ class Generator:
                 if edit and edit["type"] == "late":
                     while self.release_cycle(frame) < cycle + 2 * LATE_RESUME:
                         frame += 1
-        # Make sure a record arrives in the first cycle after each reset
+        # Make sure a record arrives in the first cycle after each reset, and one in the last cycle in reset
         for after in self.first_after_reset:
             busy = {link for cycle, link, _ in self.link_words if cycle == after}
             if not busy:
@@ -444,6 +445,13 @@ class Generator:
                 busy_next = [w for w in self.link_words if w[1] == b.num_links - 1 and w[0] == after]
                 if len(busy_next) > 1:
                     raise SystemExit("gen: cannot place a record in the first cycle after reset")
+        for last in self.last_in_reset:
+            free = [link for link in range(b.num_links)
+                    if not any(c == last and l == link for c, l, _ in self.link_words)]
+            if not free:
+                raise SystemExit("gen: cannot place a record in the last cycle in reset")
+            frame = self.counter_at(last)
+            self.link_words.append((last, free[0], link_record(frame, KIND_EMPTY, 1, 0, 0)))
         self.link_words.sort(key=lambda item: (item[0], item[1]))
         seen = set()
         for cycle, link, _ in self.link_words:
@@ -820,24 +828,52 @@ class Generator:
         first, _ = self.physics[-1]
         self.physics[-1] = (first, frame - 40)
         self.resets.append((start, length))
-        after = start + length
+
+        # The block is in reset from start + RESET_PIN_DELAY up to the cycle before after
+        after = start + length + RESET_PIN_DELAY
+        self.log(f"reset pin low in cycles {start} to {start + length - 1}, block in reset up to cycle {after - 1}")
         self.apb.append(Transfer(after, False, regs.ID, 0))
         self.first_after_reset.append(after)
         self.next_apb = after + APB_SPACING
         self.read(regs.SYNC_STATUS)
-        sync_cycle = after + 20
+        sync_cycle = after + item.get("sync_after", 20)
         if (sync_cycle - self.sync_cycle) % 2:
+            if "sync_after" in item:
+                raise SystemExit(f"gen: the sync pulse in cycle {sync_cycle} would fall in phase 1")
             sync_cycle += 1
         self.block_sync_frame = self.counter_at(sync_cycle)
         self.sync.append((sync_cycle, self.block_sync_frame & 0xFFFF))
+        if item.get("edge_pulses"):
+            self.edge_pulses(start, after, length)
         self.pending_until = 0
         self.next_apb = max(self.next_apb, sync_cycle + 2)
         self.read(regs.CAL_TABLE + 4 * 7)
         physics_start = self.program(self.block_sync_frame)
         self.physics.append((physics_start, physics_start + item["frames_after"]))
+        if item.get("edge_pulses"):
+            self.edge_accepts(after, sync_cycle, physics_start)
         if "sync_frame" in item:
             self.resync(item, start, physics_start)
         return physics_start
+
+    def edge_pulses(self, start, after, length):
+        """Sync pulses in the four cycles after each edge of the reset pin and a record in its last cycle"""
+        falling = range(start, start + RESET_PIN_DELAY)
+        rising = range(start + length, start + length + RESET_PIN_DELAY)
+        for cycle in sorted(set(falling) | set(rising)):
+            # Give each pulse a frame that no sync of the run uses, so that a pulse taken wrongly shows
+            self.sync.append((cycle, (self.counter_at(cycle) + 0x4000 + 17 * (cycle - start)) & 0xFFFF))
+        self.last_in_reset.append(after - 1)
+        self.log(f"sync pulses in cycles {falling.start} to {falling.stop - 1} and "
+                 f"{rising.start} to {rising.stop - 1}")
+
+    def edge_accepts(self, after, sync_cycle, physics_start):
+        """An accept in the last cycle in reset, which is ignored, and one in the first cycle after it"""
+        if sync_cycle != after:
+            raise SystemExit("gen: an accept in the first cycle after reset needs the sync in that cycle")
+        self.l1a.append((after - 1, (physics_start + 7) & 0xFFFF))
+        self.l1a.append((after, (physics_start + 5) & 0xFFFF))
+        self.log(f"accepts in cycles {after - 1} (in reset) and {after}")
 
     def resync(self, item, reset_cycle, physics_start):
         """Sync to a frame number of the case's choice after a reset, optionally realigning soon after"""

@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import (  # noqa: E402
-    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, TRIG_BITS,
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, RESET_PIN_DELAY, TRIG_BITS,
     WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
     mask_words, single_record, trailer_word, TYPE_CLUSTER)
 from clusters import compact, find_seeds, single_decisions  # noqa: E402
@@ -179,16 +179,18 @@ class Model:
         for cycle, link, word in stim.links:
             links_by_cycle.setdefault(cycle, []).append((link, word))
         self.links_by_cycle = links_by_cycle
-        reset_end = 0
         sync_by_cycle = {cycle: frame for cycle, frame in stim.sync}
         l1a_by_cycle = {}
         for cycle, frame in stim.l1a:
             l1a_by_cycle.setdefault(cycle, []).append(frame)
-        reset_cycles = set()
+
+        # The block follows the pin RESET_PIN_DELAY cycles late, the initial reset included
+        reset_end = RESET_PIN_DELAY
+        reset_cycles = set(range(RESET_PIN_DELAY))
         reset_starts = {}
         for start, length in stim.resets:
-            reset_starts[start] = length
-            reset_cycles.update(range(start, start + length))
+            reset_starts[start + RESET_PIN_DELAY] = length
+            reset_cycles.update(range(start + RESET_PIN_DELAY, start + RESET_PIN_DELAY + length))
         transfers = list(stim.apb)
         for transfer in transfers:
             if {transfer.cycle, transfer.cycle + 1} & reset_cycles:

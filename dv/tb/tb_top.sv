@@ -19,6 +19,8 @@ module tb_top;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic block_rst_n = 1'b0;
+  logic ready_hold = 1'b1;
   int cycle = -RESET_CYCLES;
   int run_cycles = 0;
   int seed = 1;
@@ -124,8 +126,19 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  // The block is in reset RESET_PIN_DELAY cycles after the pin
+  function automatic bit block_in_reset(int at);
+    return in_reset(at - RESET_PIN_DELAY);
+  endfunction
+
   // Drive the reset for each cycle
   always @(negedge clk) rst_n = !in_reset(cycle);
+
+  // Follow the block's reset, and hold TREADY high in reset and in the first cycle after it
+  always @(cycle) begin
+    block_rst_n = !block_in_reset(cycle);
+    ready_hold  = block_in_reset(cycle) || block_in_reset(cycle - 1);
+  end
 
   // Link, sync and accept stimulus
   tct_tb_link_driver u_links (
@@ -157,7 +170,7 @@ module tb_top;
   // Register bus
   tct_tb_apb_master u_apb (
       .i_clk       (clk),
-      .i_rst_n     (rst_n),
+      .i_rst_n     (block_rst_n),
       .i_cycle     (cycle),
       .i_run_cycles(run_cycles),
       .i_finish    (finish),
@@ -189,7 +202,8 @@ module tb_top;
 
   tct_tb_stream_sink u_stream (
       .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_rst_n       (block_rst_n),
+      .i_ready_hold  (ready_hold),
       .i_seed        (seed),
       .i_backpressure(backpressure),
       .i_finish      (finish),
@@ -252,14 +266,14 @@ module tb_top;
     return names;
   endfunction
 
-  // Check the outputs that a reset holds low
+  // Check the outputs in every cycle in reset, and those that stay low in the first cycle after it
   function automatic void check_reset_values(int at);
     foreach (resets[i]) begin
-      int first = resets[i].cycle + 1;
-      int last = resets[i].cycle + resets[i].length;
-      if (at < first || at > last) continue;
+      int first = resets[i].cycle + RESET_PIN_DELAY;
+      int after = resets[i].cycle + resets[i].length + RESET_PIN_DELAY;
+      if (at < first || at > after) continue;
       if (trig_valid !== 1'b0 || axis_tvalid !== 1'b0 || busy !== 1'b0 || irq !== 1'b0 ||
-          (at < last && pready !== 1'b0)) begin
+          (at < after && pready !== 1'b0)) begin
         if (!resets[i].failed) begin
           $display(
               "error: port: cycle %0d, reset of cycle %0d: trig_valid %b axis_tvalid %b busy %b irq %b pready %b",
@@ -297,10 +311,10 @@ module tb_top;
 
   always @(posedge clk) begin
     int frame;
-    if (rst_n && u_dut.u_timebase.o_rel_valid) begin
+    if (block_rst_n && u_dut.u_timebase.o_rel_valid) begin
       release_cycle[int'(u_dut.u_timebase.o_rel_frame)] = cycle;
     end
-    if (rst_n && trig_valid && trig_late) begin
+    if (block_rst_n && trig_valid && trig_late) begin
       frame = int'(trig_frame);
       if (release_cycle.exists(frame) && release_cycle.exists((frame + 4) % 65536)) begin
         late_measured++;

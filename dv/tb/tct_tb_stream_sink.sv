@@ -6,6 +6,7 @@ module tct_tb_stream_sink
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_ready_hold,
     input  int                  i_seed,
     input  int                  i_backpressure,
     input  logic                i_finish,
@@ -35,6 +36,7 @@ module tct_tb_stream_sink
     process::self().srandom(i_seed);
     forever begin
       o_tready = $urandom_range(99) >= i_backpressure;
+      if (i_ready_hold) o_tready = 1'b1;
       @(negedge i_clk);
     end
   end

@@ -18,6 +18,12 @@ PITCH = 120
 GAP = 160
 LIMITS = {"x": 0.05, "y": 0.05, "radius": 0.05, "angle": 0.005}
 
+# Record layouts: (name, low bit, width, signed, scale) after a 9-bit type in bits 63:55
+TYPE_POSITION = 0x0D8
+TYPE_POLAR = 0x0D9
+POSITION_FIELDS = (("x", 37, 18, True, 64.0), ("y", 19, 18, True, 64.0))
+POLAR_FIELDS = (("radius", 37, 18, False, 64.0), ("angle", 21, 16, True, 256.0))
+
 
 def default_tables(cols, rows):
     col_table = [PITCH * (2 * c - cols + 1) for c in range(cols)]
@@ -151,6 +157,34 @@ def generate(args):
     print(f"accuracy generate: {total} cases in {out / 'cases.txt'}")
 
 
+def read_results(path):
+    """Internal values as integers and the two records as unsigned words, one row per cluster"""
+    values = []
+    records = []
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if len(fields) != 8:
+            raise ValueError(f"{path} line {number}: {len(fields)} fields, expected 8")
+        values.append([int(v) for v in fields[:6]])
+        records.append([int(v, 16) for v in fields[6:]])
+    return np.array(values, dtype=np.int64).reshape(-1, 6), records
+
+
+def record_fields(words, kind, fields):
+    """Fields of records of one type in their units, and the count of records with a bad type or unused bit"""
+    used = (1 << 55) - 1
+    for _, low, width, _, _ in fields:
+        used &= ~(((1 << width) - 1) << low)
+    malformed = sum(1 for word in words if word >> 55 != kind or word & used)
+    decoded = {}
+    for name, low, width, signed, scale in fields:
+        raw = np.array([word >> low & ((1 << width) - 1) for word in words], dtype=np.int64)
+        if signed:
+            raw = np.where(raw >= 1 << (width - 1), raw - (1 << width), raw)
+        decoded[name] = raw / scale
+    return decoded, malformed
+
+
 def read_sets(path):
     sets = []
     for line in open(path):
@@ -167,7 +201,11 @@ def check(args):
     set_of_case = np.loadtxt(directory / "tables.txt", dtype=np.int64, ndmin=1)
     cases = np.array([[int(v) for v in line.split()[1:]] for line in open(directory / "cases.txt")
                       if line.startswith("C ")], dtype=np.int64)
-    results = np.loadtxt(directory / "results.txt", dtype=np.int64, ndmin=2)
+    try:
+        results, records = read_results(directory / "results.txt")
+    except ValueError as error:
+        print(f"accuracy check: FAILED, {error}")
+        return 1
     print(f"accuracy check: {args.build} build, {len(cases)} cases, {len(results)} results")
     if len(results) != len(cases) or len(set_of_case) != len(cases):
         print("accuracy check: FAILED, the number of results differs from the cases")
@@ -202,28 +240,49 @@ def check(args):
         angle = np.degrees(np.arctan(x / y))
     both_zero = (sx == 0) & (sy == 0)
     angle = np.where(y == 0, np.sign(x) * 90.0, angle)
-    errors = {
-        "x": np.abs(results[:, 2] / 64.0 - x),
-        "y": np.abs(results[:, 3] / 64.0 - y),
-        "radius": np.abs(results[:, 4] / 64.0 - radius),
-        "angle": np.where(both_zero, 0.0, np.abs(results[:, 5] / 256.0 - angle)),
-    }
+    exact = {"x": x, "y": y, "radius": radius, "angle": angle}
+    internal = {"x": results[:, 2] / 64.0, "y": results[:, 3] / 64.0, "radius": results[:, 4] / 64.0,
+                "angle": results[:, 5] / 256.0}
     if (results[both_zero, 5] != 0).any():
         print("accuracy check: a cluster with both sums 0 has an angle other than 0")
         failures += 1
 
-    print(f"{'quantity':<8} {'limit':>8} {'worst':>10}  worst case")
-    for name, error in errors.items():
+    # Record fields as the ring stores them
+    stored, bad_position = record_fields([pair[0] for pair in records], TYPE_POSITION, POSITION_FIELDS)
+    polar, bad_polar = record_fields([pair[1] for pair in records], TYPE_POLAR, POLAR_FIELDS)
+    stored.update(polar)
+    for kind, bad in (("position", bad_position), ("polar", bad_polar)):
+        if bad:
+            print(f"accuracy check: {bad} {kind} records with a wrong type or a set unused bit")
+            failures += 1
+
+    def error_of(values, name):
+        error = np.abs(values - exact[name])
+        return np.where(both_zero, 0.0, error) if name == "angle" else error
+
+    print(f"{'field':<8} {'limit':>8} {'record':>10} {'internal':>10}  worst record case")
+    for name in LIMITS:
+        error = error_of(stored[name], name)
+        internal_error = error_of(internal[name], name)
         worst = int(np.argmax(error))
-        print(f"{name:<8} {LIMITS[name]:>8} {error[worst]:>10.6f}  case {worst} table set "
-              f"{sets[set_of_case[worst]][0]}, col {col[worst]} row {row[worst]} E {energy[worst]}")
+        print(f"{name:<8} {LIMITS[name]:>8} {error[worst]:>10.6f} {internal_error.max():>10.6f}  case {worst} "
+              f"table set {sets[set_of_case[worst]][0]}, col {col[worst]} row {row[worst]} E {energy[worst]}")
         for number, (kind, _, _) in enumerate(sets):
             chosen = set_of_case == number
-            print(f"{'':<8} {'':>8} {error[chosen].max():>10.6f}  {kind} tables, "
-                  f"{int(chosen.sum())} cases")
+            print(f"{'':<8} {'':>8} {error[chosen].max():>10.6f} {internal_error[chosen].max():>10.6f}  "
+                  f"{kind} tables, {int(chosen.sum())} cases")
+        differ = int((stored[name] != internal[name]).sum())
+        if differ:
+            print(f"accuracy check: the {name} record field differs from the position unit's value in "
+                  f"{differ} cases")
+            failures += 1
         over = int((error > LIMITS[name]).sum())
         if over:
-            print(f"accuracy check: {over} cases exceed the {name} limit")
+            print(f"accuracy check: {over} records exceed the {name} limit")
+            failures += 1
+        over = int((internal_error > LIMITS[name]).sum())
+        if over:
+            print(f"accuracy check: {over} positions exceed the {name} limit inside the unit")
             failures += 1
     if failures:
         print(f"accuracy check: {args.build} build FAILED")

@@ -59,15 +59,17 @@ module tb_tct_position_accuracy;
       .o_position      (out_position)
   );
 
-  // Write every valid position in stream order
+  // Write every valid position in stream order, with the position and polar records the ring stores
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
       for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
         if (out_cluster_valid[slot]) begin
-          $fdisplay(results_file, "%0d %0d %0d %0d %0d %0d", $signed(out_position[slot].sx),
-                    $signed(out_position[slot].sy), $signed(out_position[slot].x),
-                    $signed(out_position[slot].y), out_position[slot].radius,
-                    $signed(out_position[slot].angle));
+          $fdisplay(results_file, "%0d %0d %0d %0d %0d %0d %016h %016h",
+                    $signed(out_position[slot].sx), $signed(out_position[slot].sy),
+                    $signed(out_position[slot].x), $signed(out_position[slot].y),
+                    out_position[slot].radius, $signed(out_position[slot].angle),
+                    position_xy_record(out_position[slot]), position_polar_record(
+                    out_position[slot]));
           received++;
         end
       end

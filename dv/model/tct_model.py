@@ -20,7 +20,7 @@ import hodo  # noqa: E402
 from hist import Histograms  # noqa: E402
 from multcalib import MultCalib  # noqa: E402
 from pair import PairCluster, evaluate_pairs  # noqa: E402
-from position import cluster_position, position_records  # noqa: E402
+from position import cluster_position, float_position, position_records  # noqa: E402
 import regs  # noqa: E402
 from regs import Counters, RegisterMap, Settings  # noqa: E402
 
@@ -135,6 +135,7 @@ class Model:
         self.trig_schedule = {}
         self.ring_position = 0
         self.ring_frames = {}
+        self.float_positions = {}
         self.written_order = []
         self.queue = []
         self.drops = []
@@ -510,10 +511,13 @@ class Model:
     def cluster_records(self, frame, halves):
         """Cluster records in compact order, each followed by its position and polar records"""
         words = []
+        exact = self.float_positions.setdefault(frame, {})
         for top in (1, 0):
             for cluster, pos in zip(halves[top], self.positions[frame][top]):
-                words.append(cluster_record(self.build, cluster))
+                word = cluster_record(self.build, cluster)
+                words.append(word)
                 words.extend(position_records(pos))
+                exact[word] = float_position(pos.sx, pos.sy, cluster.energy)
         return words
 
     def single_with_hodo(self, config, cluster, flags):
@@ -628,6 +632,7 @@ class Model:
         frame = accept.frame
         settings = self.settings_for(frame)
         records = []
+        exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):
             entry = self.ring_frames.get(f)
             if entry is None:
@@ -636,11 +641,13 @@ class Model:
             if not entry[3]:
                 accept.lossy = True
             records.extend(entry[1])
+            exact.update(self.float_positions.get(f, {}))
         if frame - settings.before < self.sync_frame:
             accept.lossy = True
         truncated = len(records) > settings.word_limit
         records = records[:settings.word_limit]
         seeds = [cluster_seed_from_record(b, w) for w in records if w >> 55 == TYPE_CLUSTER]
+        accept.float_positions = [(w, exact[w]) for w in records if w >> 55 == TYPE_CLUSTER]
         masks = mask_words(b, seeds)
         accept.number = self.event_number
         self.event_number += 1
@@ -899,6 +906,12 @@ def write_expected(model, folder):
             for word in event.words:
                 handle.write(f"{word:016x}\n")
             handle.write("END\n")
+    with open(os.path.join(folder, "expect_positions.txt"), "w") as handle:
+        handle.write("# event in file order, cluster record, then x, y and radius in mm and the angle in "
+                     "degrees in float64\n")
+        for number, event in enumerate(model.events):
+            for word, values in event.float_positions:
+                handle.write(f"{number} {word:016x} " + " ".join(f"{v:.9f}" for v in values) + "\n")
     with open(os.path.join(folder, "expect_counters.txt"), "w") as handle:
         for address in model.regmap.counters:
             handle.write(f"{address:04x} {model.final_counters[address]:08x}\n")

@@ -12,10 +12,11 @@ package tct_tb_pkg;
     ITEM_COUNTER,
     ITEM_PORT,
     ITEM_INPUT,
-    ITEM_RUN
+    ITEM_RUN,
+    ITEM_POSITION
   } item_e;
 
-  localparam int NUM_ITEM_KINDS = 7;
+  localparam int NUM_ITEM_KINDS = 8;
 
   int passed_count[NUM_ITEM_KINDS];
   int failed_count[NUM_ITEM_KINDS];
@@ -28,6 +29,7 @@ package tct_tb_pkg;
       ITEM_COUNTER: return "counter";
       ITEM_PORT: return "port";
       ITEM_INPUT: return "input";
+      ITEM_POSITION: return "position";
       default: return "run";
     endcase
   endfunction
@@ -106,6 +108,20 @@ package tct_tb_pkg;
     return 1'b1;
   endfunction
 
+  // Parse a decimal fraction such as -12.345678901
+  function automatic bit parse_real(string text, output real value);
+    bit digits = 1'b0;
+    value = 0.0;
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] >= "0" && text[i] <= "9") digits = 1'b1;
+      else if (!(text[i] == "." || (i == 0 && text[i] == "-"))) return 1'b0;
+    end
+    if (!digits) return 1'b0;
+    value = text.atoreal();
+    return 1'b1;
+  endfunction
+
   // Line reader for the test files
   class text_reader;
     string path;
@@ -178,6 +194,15 @@ package tct_tb_pkg;
       value = '0;
       if (index >= fields.size() || !parse_hex(fields[index], value)) begin
         reject($sformatf("field %0d is not a hex number", index + 1));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit real_field(int index, output real value);
+      value = 0.0;
+      if (index >= fields.size() || !parse_real(fields[index], value)) begin
+        reject($sformatf("field %0d is not a decimal fraction", index + 1));
         return 1'b0;
       end
       return 1'b1;
@@ -365,13 +390,179 @@ package tct_tb_pkg;
     return 1'b1;
   endfunction
 
+  // Position and polar records against float64, the bounds of the position unit
+  localparam real POSITION_LIMIT_MM = 0.05;
+  localparam real ANGLE_LIMIT_DEGREES = 0.005;
+  localparam int NUM_POSITION_FIELDS = 4;
+
+  typedef real position_values_t[NUM_POSITION_FIELDS];
+
+  function automatic string position_field_name(int field);
+    case (field)
+      0: return "x";
+      1: return "y";
+      2: return "radius";
+      default: return "angle";
+    endcase
+  endfunction
+
+  // Record fields in mm and degrees
+  function automatic position_values_t record_values(logic [RECORD_W-1:0] position,
+                                                     logic [RECORD_W-1:0] polar);
+    position_values_t values;
+    values[0] = real'($signed(position[54:37])) / 64.0;
+    values[1] = real'($signed(position[36:19])) / 64.0;
+    values[2] = real'(int'(polar[54:37])) / 64.0;
+    values[3] = real'($signed(polar[36:21])) / 256.0;
+    return values;
+  endfunction
+
+  class position_checker;
+    position_values_t expected[string];
+    string keys_of_event[int][$];
+    real worst[NUM_POSITION_FIELDS];
+    int checked;
+    int unchecked;
+
+    function new();
+      checked   = 0;
+      unchecked = 0;
+      foreach (worst[field]) worst[field] = 0.0;
+    endfunction
+
+    function string key(int event_index, logic [RECORD_W-1:0] cluster);
+      return $sformatf("%0d %016h", event_index, cluster);
+    endfunction
+
+    function void load();
+      text_reader reader = new("expect_positions.txt");
+      longint value;
+      logic [63:0] hex;
+      position_values_t values;
+      string entry_key;
+      while (reader.next()) begin
+        if (!reader.expect_fields(2 + NUM_POSITION_FIELDS)) continue;
+        if (!reader.dec_field(0, value)) continue;
+        if (!reader.hex_field(1, hex)) continue;
+        for (int field = 0; field < NUM_POSITION_FIELDS; field++) begin
+          void'(reader.real_field(2 + field, values[field]));
+        end
+        entry_key = key(int'(value), hex);
+        if (expected.exists(entry_key)) begin
+          reader.reject("cluster record listed twice for one event");
+          continue;
+        end
+        expected[entry_key] = values;
+        keys_of_event[int'(value)].push_back(entry_key);
+      end
+      $display("positions: %0d float64 positions expected", expected.size());
+    endfunction
+
+    // Check the records that follow every cluster record of one event
+    function void check_event(int event_index, event_t entry, word_queue_t words);
+      position_values_t values;
+      position_values_t reference;
+      string entry_key;
+      string problem;
+      real error;
+      real limit;
+      bit cut;
+      cut = words[$][TRAILER_TRUNC_BIT] === 1'b1 || words[$][TRAILER_LOST_BIT] === 1'b1;
+      for (int i = 1; i < words.size() - 1; i++) begin
+        if (words[i][63:55] !== TYPE_CLUSTER) continue;
+        entry_key = key(event_index, words[i]);
+        if (!expected.exists(entry_key)) begin
+          item_fail(
+              ITEM_POSITION, $sformatf(
+              "event %0d: cluster record %016h has no float64 position", entry.number, words[i]));
+          continue;
+        end
+        if (i + 2 >= words.size() || words[i+1][63:55] !== TYPE_POSITION ||
+            words[i+2][63:55] !== TYPE_POLAR) begin
+          if (!cut) begin
+            item_fail(ITEM_POSITION, $sformatf(
+                      "event %0d: cluster record %016h is not followed by its position and polar records",
+                      entry.number,
+                      words[i]
+                      ));
+          end
+          unchecked++;
+          continue;
+        end
+        reference = expected[entry_key];
+        expected.delete(entry_key);
+        values  = record_values(words[i+1], words[i+2]);
+        problem = "";
+        for (int field = 0; field < NUM_POSITION_FIELDS; field++) begin
+          error = values[field] - reference[field];
+          if (error < 0.0) error = -error;
+          limit = (field == 3) ? ANGLE_LIMIT_DEGREES : POSITION_LIMIT_MM;
+          if (error > worst[field]) worst[field] = error;
+          if (error > limit) begin
+            problem = {
+              problem,
+              $sformatf(
+                  " %s %.6f against %.6f",
+                  position_field_name(
+                      field
+                  ),
+                  values[field],
+                  reference[field]
+              )
+            };
+          end
+        end
+        checked++;
+        if (problem.len() > 0) begin
+          item_fail(ITEM_POSITION, $sformatf(
+                    "event %0d: cluster record %016h beyond the float64 bound:%s",
+                    entry.number,
+                    words[i],
+                    problem
+                    ));
+        end else begin
+          item_pass(ITEM_POSITION);
+        end
+      end
+
+      // Every listed position of a whole event must have been seen
+      foreach (keys_of_event[event_index][k]) begin
+        if (!expected.exists(keys_of_event[event_index][k])) continue;
+        expected.delete(keys_of_event[event_index][k]);
+        unchecked++;
+        if (!cut && !entry.lossy) begin
+          item_fail(ITEM_POSITION, $sformatf(
+                    "event %0d: listed cluster %s was not sent",
+                    entry.number,
+                    keys_of_event[event_index][k]
+                    ));
+        end
+      end
+      keys_of_event.delete(event_index);
+    endfunction
+
+    function void finish();
+      $display(
+          "positions: %0d records checked against float64, %0d cut off, worst x %.6f mm, y %.6f mm, radius %.6f mm, angle %.6f degrees",
+          checked, unchecked, worst[0], worst[1], worst[2], worst[3]);
+      if (expected.size() > 0) begin
+        item_fail(ITEM_POSITION, $sformatf(
+                  "%0d float64 positions belong to events never received", expected.size()));
+      end
+    endfunction
+  endclass
+
   class event_checker;
     event_t expected[$];
     word_queue_t received;
     int received_events;
+    int event_index;
+    position_checker positions;
 
     function new();
       received_events = 0;
+      event_index = 0;
+      positions = new();
     endfunction
 
     function void load();
@@ -402,6 +593,7 @@ package tct_tb_pkg;
       end
       if (open) reader.reject("last event has no END");
       $display("events: %0d expected", expected.size());
+      positions.load();
     endfunction
 
     function string label(event_t entry);
@@ -548,6 +740,8 @@ package tct_tb_pkg;
         if (entry.lossy ? compare_lossy(entry, received) : compare_exact(entry, received)) begin
           item_pass(ITEM_EVENT);
         end
+        positions.check_event(event_index, entry, received);
+        event_index++;
       end
       received.delete();
     endfunction
@@ -572,6 +766,7 @@ package tct_tb_pkg;
         item_fail(ITEM_EVENT, $sformatf("%s was never sent", label(expected[i])));
       end
       expected.delete();
+      positions.finish();
     endfunction
 
     function bit done();

@@ -15,6 +15,7 @@ package tct_pkg;
   localparam int HIST_BINS = 16;
   localparam int LATENCY_MIN = 4;
   localparam int LATENCY_MAX = 8;
+  localparam int ROW_WORDS = 32;
 `elsif TCT_BUILD_SMALL
   localparam int COLS = 24;
   localparam int ROWS = 8;
@@ -28,6 +29,7 @@ package tct_pkg;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
+  localparam int ROW_WORDS = 32;
 `else
   localparam int COLS = 62;
   localparam int ROWS = 16;
@@ -41,6 +43,7 @@ package tct_pkg;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
+  localparam int ROW_WORDS = 40;
 `endif
 
   // Derived sizes
@@ -147,7 +150,6 @@ package tct_pkg;
   localparam int PULSER_W = 32;
   localparam int HIST_SHIFT_W = 4;
   localparam int HIST_BIN_W = (HIST_BINS > 1) ? $clog2(HIST_BINS) : 1;
-  localparam int ROW_WORDS = 32;
   localparam int RING_WORDS = INDEX_FRAMES * ROW_WORDS;
 
   typedef logic [FRAME_W-1:0] frame_t;
@@ -306,35 +308,6 @@ package tct_pkg;
     word[15:0] = frame;
     return word;
   endfunction
-
-  // Shift a signed value right and saturate it to a record field
-  function automatic logic [13:0] position_field(input logic signed [XY_W-1:0] value);
-    logic signed [XY_W-1:0] shifted;
-    shifted = value >>> 2;
-    if (shifted > XY_W'(8191)) begin
-      return 14'h1FFF;
-    end
-    if (shifted < -XY_W'(8192)) begin
-      return 14'h2000;
-    end
-    return shifted[13:0];
-  endfunction
-
-  // Position record, following its cluster record
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_t position_record(input position_t position);
-    record_t word;
-    logic [RADIUS_W-1:0] radius;
-    radius = position.radius >> 2;
-    word = '0;
-    word[63:55] = TYPE_POSITION;
-    word[54:41] = position_field(position.x);
-    word[40:27] = position_field(position.y);
-    word[26:14] = (radius > RADIUS_W'(8191)) ? 13'h1FFF : radius[12:0];
-    word[13:0] = position_field(XY_W'(position.angle));
-    return word;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Position records, each pair following its cluster record
   /* verilator lint_off UNUSEDSIGNAL */

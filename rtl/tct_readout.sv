@@ -24,6 +24,7 @@ module tct_readout
     input logic    [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
     input record_t [MAX_CLUSTERS-1:0] i_cluster_rec,
     input record_t [MAX_CLUSTERS-1:0] i_position_rec,
+    input record_t [MAX_CLUSTERS-1:0] i_polar_rec,
 
     // Singles records
     input logic                      i_single_valid,
@@ -160,6 +161,7 @@ module tct_readout
       .i_cluster_rec_valid(i_cluster_rec_valid),
       .i_cluster_rec      (i_cluster_rec),
       .i_position_rec     (i_position_rec),
+      .i_polar_rec        (i_polar_rec),
       .i_single_valid     (i_single_valid),
       .i_single_frame     (i_single_frame),
       .i_single_top       (i_single_top),

@@ -18,6 +18,7 @@ module tct_readout_gather
     input logic    [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
     input record_t [MAX_CLUSTERS-1:0] i_cluster_rec,
     input record_t [MAX_CLUSTERS-1:0] i_position_rec,
+    input record_t [MAX_CLUSTERS-1:0] i_polar_rec,
 
     // Singles records, one half-frame a cycle
     input logic                      i_single_valid,
@@ -61,6 +62,7 @@ module tct_readout_gather
     logic [MAX_CLUSTERS-1:0]    valid;
     record_t [MAX_CLUSTERS-1:0] cluster;
     record_t [MAX_CLUSTERS-1:0] position;
+    record_t [MAX_CLUSTERS-1:0] polar;
   } cluster_entry_t;
 
   typedef struct packed {
@@ -112,6 +114,7 @@ module tct_readout_gather
   logic           [   MAX_CLUSTERS-1:0] top_cluster_valid_r;
   record_t        [   MAX_CLUSTERS-1:0] top_cluster_rec_r;
   record_t        [   MAX_CLUSTERS-1:0] top_position_rec_r;
+  record_t        [   MAX_CLUSTERS-1:0] top_polar_rec_r;
   logic           [    NUM_SINGLES-1:0] top_single_fire_r;
   record_t        [    NUM_SINGLES-1:0] top_single_rec_r;
   logic                                 cluster_match;
@@ -143,7 +146,8 @@ module tct_readout_gather
           frame: i_cluster_frame,
           valid: i_cluster_rec_valid,
           cluster: i_cluster_rec,
-          position: i_position_rec
+          position: i_position_rec,
+          polar: i_polar_rec
       };
   assign single_wdata = '{frame: i_single_frame, fire: i_single_fire, rec: i_single_rec};
   assign pair_wdata = '{frame: i_pair_frame, fire: i_pair_fire, rec: i_pair_rec};
@@ -296,6 +300,7 @@ module tct_readout_gather
       top_cluster_valid_r <= cluster_match ? cluster_rdata.valid : '0;
       top_cluster_rec_r <= cluster_rdata.cluster;
       top_position_rec_r <= cluster_rdata.position;
+      top_polar_rec_r <= cluster_rdata.polar;
       top_single_fire_r <= single_match ? single_rdata.fire : '0;
       top_single_rec_r <= single_rdata.rec;
     end
@@ -306,14 +311,17 @@ module tct_readout_gather
     word_valid_nxt = '0;
     word_nxt = '0;
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-      word_valid_nxt[2*slot] = top_cluster_valid_r[slot];
-      word_valid_nxt[2*slot+1] = top_cluster_valid_r[slot];
-      word_nxt[2*slot] = top_cluster_rec_r[slot];
-      word_nxt[2*slot+1] = top_position_rec_r[slot];
-      word_valid_nxt[HALF_WORDS+2*slot] = cluster_match && cluster_rdata.valid[slot];
-      word_valid_nxt[HALF_WORDS+2*slot+1] = cluster_match && cluster_rdata.valid[slot];
-      word_nxt[HALF_WORDS+2*slot] = cluster_rdata.cluster[slot];
-      word_nxt[HALF_WORDS+2*slot+1] = cluster_rdata.position[slot];
+      for (int word = 0; word < CLUSTER_WORDS; word++) begin
+        word_valid_nxt[CLUSTER_WORDS*slot+word] = top_cluster_valid_r[slot];
+        word_valid_nxt[HALF_WORDS+CLUSTER_WORDS*slot+word] =
+            cluster_match && cluster_rdata.valid[slot];
+      end
+      word_nxt[CLUSTER_WORDS*slot] = top_cluster_rec_r[slot];
+      word_nxt[CLUSTER_WORDS*slot+1] = top_position_rec_r[slot];
+      word_nxt[CLUSTER_WORDS*slot+2] = top_polar_rec_r[slot];
+      word_nxt[HALF_WORDS+CLUSTER_WORDS*slot] = cluster_rdata.cluster[slot];
+      word_nxt[HALF_WORDS+CLUSTER_WORDS*slot+1] = cluster_rdata.position[slot];
+      word_nxt[HALF_WORDS+CLUSTER_WORDS*slot+2] = cluster_rdata.polar[slot];
     end
     for (int unit = 0; unit < NUM_SINGLES; unit++) begin
       word_valid_nxt[SINGLE_BASE+2*unit] = top_single_fire_r[unit];

@@ -13,8 +13,9 @@ package tct_readout_pkg;
   localparam int ROW_COUNT_W = $clog2(ROW_WORDS + 1);
   typedef logic [GROUP_WORDS-1:0][RECORD_W-1:0] group_t;
 
-  // Slots of one frame, in ring order
-  localparam int HALF_WORDS = 2 * MAX_CLUSTERS;
+  // Slots of one frame, in ring order, each cluster followed by its position and polar records
+  localparam int CLUSTER_WORDS = 3;
+  localparam int HALF_WORDS = CLUSTER_WORDS * MAX_CLUSTERS;
   localparam int SINGLE_BASE = 2 * HALF_WORDS;
   localparam int PAIR_BASE = SINGLE_BASE + 2 * NUM_SINGLES;
   localparam int MULT_SLOT = PAIR_BASE + NUM_PAIRS;

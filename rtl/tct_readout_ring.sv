@@ -39,6 +39,13 @@ module tct_readout_ring
   logic         [ INDEX_ADDR_W-2:0]                   next_row;
   logic                                               first_bank_r;
 
+  // A row must be whole groups
+  if (ROW_WORDS % GROUP_WORDS != 0) begin : g_group_check
+    $error(
+        "tct_readout_ring: a row of %0d words is not whole groups of %0d", ROW_WORDS, GROUP_WORDS
+    );
+  end
+
   // One memory per group of words, so a read wakes one of them
   assign group_addr = i_row_we ? i_row : i_group_row;
 
@@ -126,6 +133,10 @@ module tct_readout_ring
 
   a_index_read_phase :
   assert property (i_index_re |-> i_phase);
+
+  // The group count need not be a power of two, so the index must stay in the row
+  a_group_index_range :
+  assert property (i_group_re |-> int'(i_group_index) < ROW_GROUPS);
 
   a_groups_with_row :
   assert property (i_group_we != '0 |-> i_row_we);

@@ -103,6 +103,7 @@ module tct_top
   position_t   [MAX_CLUSTERS-1:0]            position;
   record_t     [MAX_CLUSTERS-1:0]            position_cluster_rec;
   record_t     [MAX_CLUSTERS-1:0]            position_rec;
+  record_t     [MAX_CLUSTERS-1:0]            polar_rec;
   logic        [  APB_DATA_W-1:0]            position_tbl_rdata;
 
   // Hodoscope flags
@@ -279,7 +280,8 @@ module tct_top
   always_comb begin
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
       position_cluster_rec[slot] = cluster_record(position_cluster[slot]);
-      position_rec[slot] = position_record(position[slot]);
+      position_rec[slot] = position_xy_record(position[slot]);
+      polar_rec[slot] = position_polar_record(position[slot]);
     end
   end
 
@@ -440,6 +442,7 @@ module tct_top
       .i_cluster_rec_valid(position_slot_valid),
       .i_cluster_rec      (position_cluster_rec),
       .i_position_rec     (position_rec),
+      .i_polar_rec        (polar_rec),
       .i_single_valid     (single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (single_top),

@@ -128,6 +128,7 @@ module tct_readout_check
       .i_cluster_rec_valid(i_cluster_rec_valid),
       .i_cluster_rec      (cluster_rec),
       .i_position_rec     (position_rec),
+      .i_polar_rec        ({MAX_CLUSTERS{TYPE_POLAR, 55'd0}}),
       .i_single_valid     (i_single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (i_single_top),

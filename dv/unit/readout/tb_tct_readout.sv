@@ -12,7 +12,7 @@ module tb_tct_readout;
   localparam int SINGLE_DELAY = 12;
   localparam int MC_DELAY = 3;
   localparam int MAX_WINDOW = (1 << WINDOW_W) - 1;
-  localparam int FRAME_WORDS_FULL = 4 * MAX_CLUSTERS + 2 * NUM_SINGLES + NUM_PAIRS + 2;
+  localparam int FRAME_WORDS_FULL = 6 * MAX_CLUSTERS + 2 * NUM_SINGLES + NUM_PAIRS + 2;
 
   // Pairs arrive in the cycle of the release of frame F + 29, the latest the readout takes
   localparam int PAIR_DELAY = 2 * (WORD_READY_FRAMES - 1 - EVAL_OFFSET);
@@ -23,6 +23,7 @@ module tb_tct_readout;
     logic [MAX_CLUSTERS-1:0] valid;
     record_t                 records[MAX_CLUSTERS];
     record_t                 positions[MAX_CLUSTERS];
+    record_t                 polars[MAX_CLUSTERS];
   } cluster_in_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module tb_tct_readout;
   logic [MAX_CLUSTERS-1:0] cluster_rec_valid = '0;
   record_t [MAX_CLUSTERS-1:0] cluster_rec = '0;
   record_t [MAX_CLUSTERS-1:0] position_rec = '0;
+  record_t [MAX_CLUSTERS-1:0] polar_rec = '0;
   logic pair_valid = 1'b0;
   frame_t pair_frame = '0;
   logic [NUM_PAIRS-1:0] pair_fire = '0;
@@ -166,6 +168,7 @@ module tb_tct_readout;
       .i_cluster_rec_valid(cluster_rec_valid),
       .i_cluster_rec      (cluster_rec),
       .i_position_rec     (position_rec),
+      .i_polar_rec        (polar_rec),
       .i_single_valid     (single_valid),
       .i_single_frame     (single_frame),
       .i_single_top       (single_top),
@@ -258,9 +261,11 @@ module tb_tct_readout;
             1'($urandom())
         );
         clusters.positions[slot] = {9'h0D8, 55'({$urandom(), $urandom()})};
+        clusters.polars[slot] = {9'h0D9, 55'({$urandom(), $urandom()})};
         if (clusters.valid[slot]) begin
           data.words.push_back(clusters.records[slot]);
           data.words.push_back(clusters.positions[slot]);
+          data.words.push_back(clusters.polars[slot]);
         end
       end
       cluster_queue[cycle+CLUSTER_DELAY+half] = clusters;
@@ -276,8 +281,8 @@ module tb_tct_readout;
       single_queue[cycle+SINGLE_DELAY+half] = singles;
     end
 
-    // Ring order: each half with a position after every cluster, then each singles instance top
-    // and bottom
+    // Ring order: each half with its position and polar records after every cluster, then each
+    // singles instance top and bottom
     for (int i = 0; i < NUM_SINGLES; i++) begin
       for (int half = 0; half < 2; half++) begin
         single_in_t singles;
@@ -538,6 +543,7 @@ module tb_tct_readout;
       cluster_rec_valid = cluster_queue[cycle].valid;
       foreach (cluster_rec[i]) cluster_rec[i] = cluster_queue[cycle].records[i];
       foreach (position_rec[i]) position_rec[i] = cluster_queue[cycle].positions[i];
+      foreach (polar_rec[i]) polar_rec[i] = cluster_queue[cycle].polars[i];
       cluster_queue.delete(cycle);
     end
     single_valid = 1'b0;

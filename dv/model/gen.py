@@ -3,6 +3,7 @@
 
 import argparse
 import json
+from fractions import Fraction
 import math
 import os
 import random
@@ -159,6 +160,28 @@ class Generator:
                 gain = min(max(gain, 1), 0x7FFF)
                 pedestal = int(self.rng.uniform(plo, phi) * 16)
                 self.cal[link * CH_PER_LINK + channel] = (gain, pedestal)
+        self.tie_raws = {}
+        for item in self.case["directed"]:
+            if item["type"] == "calib_ties":
+                for col, row, lower, factor in item["hits"]:
+                    self.tie_channel(b.crystal(col, row), lower, factor)
+
+    def tie_channel(self, entry, lower, factor):
+        """Gain and pedestal of one channel, and a raw value whose exact MeV is lower + 1/2
+
+        The gain is an odd factor times 2^11, so the product is (16 * raw - pedestal * nsamples) * factor * 2^11
+        and lies halfway between two integers when 16 * raw - pedestal * nsamples is 16 modulo 32.
+        """
+        if (2 * lower + 1) % factor or not 1 <= factor * 2048 <= 0x7FFF:
+            raise SystemExit(f"gen: {lower} + 1/2 MeV is not reached with gain {factor} * 2048")
+        step = ((2 * lower + 1) // factor - 1) // 2
+        pedestal = 16 * self.rng.randint(1, 8)
+        raw = 2 * step + 1 + pedestal * self.case["nsamples"] // 16
+        gain = factor * 2048
+        if Fraction((16 * raw - pedestal * self.case["nsamples"]) * gain, 65536) != Fraction(2 * lower + 1, 2):
+            raise SystemExit(f"gen: raw {raw} of channel {entry} is not a tie")
+        self.cal[entry] = (gain, pedestal)
+        self.tie_raws[entry] = raw
 
     def raw_for(self, entry, energy, exact=False):
         gain, pedestal = self.cal[entry]
@@ -379,7 +402,8 @@ class Generator:
                     entry = crystal
                     exact = isinstance(energy, tuple)
                     value = energy[0] if exact else min(int(energy), 8191)
-                    records.append([KIND_HIT, crystal % CH_PER_LINK, self.raw_for(entry, value, exact)])
+                    raw = energy[1] if exact and len(energy) > 1 else self.raw_for(entry, value, exact)
+                    records.append([KIND_HIT, crystal % CH_PER_LINK, raw])
         else:
             first_tile = (link - b.num_xlinks) * CH_PER_LINK
             for tile, raw in sorted(self.tiles.get(frame, {}).items()):
@@ -716,6 +740,8 @@ class Generator:
                 self.directed_full_load(item, frame)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
+            elif kind == "calib_ties":
+                self.directed_ties(item, frame)
             elif not self.directed_unit(kind, item, frame) and not self.directed_link(kind, item, frame):
                 raise SystemExit(f"gen: unknown directed item {kind}")
 
@@ -1072,6 +1098,19 @@ class Generator:
                         self.deposit(sf, cc, rr, e)
                 placed += 1
         self.log(f"{placed} shower pairs placed")
+
+    def directed_ties(self, item, frame):
+        """Single hits whose exact calibrated MeV lies halfway between two integers"""
+        nsamples = self.case["nsamples"]
+        for col, row, lower, _ in item["hits"]:
+            crystal = self.build.crystal(col, row)
+            gain, pedestal = self.cal[crystal]
+            raw = self.tie_raws[crystal]
+            energy = calibrate(raw, pedestal, gain, nsamples)
+            self.energy.setdefault(frame, {})[crystal] = (energy, raw)
+            self.quiet.append((frame, col, row, 10))
+            self.log(f"tie at crystal {crystal}: raw {raw}, exactly {lower}.5 MeV")
+        self.directed_accepts.append(frame)
 
     def deposit_exact(self, frame, col, row, energy):
         crystal = self.build.crystal(col, row)

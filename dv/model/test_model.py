@@ -13,7 +13,7 @@ import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from build import BUILDS, Build, cluster_record, cluster_seed_from_record, link_record, split_link_record  # noqa: E402
+from build import BUILDS, RESET_PIN_DELAY, Build, cluster_record, cluster_seed_from_record, link_record, split_link_record  # noqa: E402
 from clusters import Cluster, calibrate, compact, find_seeds, pde_pass  # noqa: E402
 from hodo import layer_hits, persistent  # noqa: E402
 from multcalib import MultCalib, Pulser, lfsr_step  # noqa: E402
@@ -537,7 +537,7 @@ def run_link_zero(placed, lead, last_frame=LINK_FIRST + 60, transfers=()):
     stim = Stimulus(cycles=release_cycle(last_frame) + 60)
     stim.sync = [(LINK_SYNC_CYCLE, LINK_SYNC_FRAME)]
     for channel in range(16):
-        stim.apb.append(Transfer(2 + 3 * channel, True, regs.CAL_TABLE + 4 * channel, 1 << 31 | 4096 << 16))
+        stim.apb.append(Transfer(RESET_PIN_DELAY + 3 * channel, True, regs.CAL_TABLE + 4 * channel, 1 << 31 | 4096 << 16))
     stim.apb.append(Transfer(60, True, regs.COMMIT, 1))
     stim.apb += [Transfer(cycle, True, address, data) for cycle, address, data in transfers]
     for link in range(BUILDS["small"].num_links):
@@ -669,3 +669,28 @@ def test_position_generated_showers_against_float64():
     print(f"worst errors over 100,000 showers: x {worst[0]:.4f} mm, y {worst[1]:.4f} mm, "
           f"radius {worst[2]:.4f} mm, angle {worst[3]:.5f} degrees")
     assert max(worst[:3]) <= POSITION_MM and worst[3] <= ANGLE_DEGREES
+
+
+# Reset follows the pin four cycles late
+def reset_run(sync):
+    """Records on links 0 to 5 around the initial reset and a reset of five cycles from cycle 100"""
+    stim = Stimulus(cycles=180)
+    stim.resets = [(100, 5)]
+    stim.sync = sync
+    for link, cycle in enumerate((RESET_PIN_DELAY - 1, RESET_PIN_DELAY, 103, 104, 108, 109)):
+        stim.links.append((cycle, link, link_record(0, 1, 1, 0, 0)))
+    stim.links.sort()
+    model = run_model("small", stim, verbose=False)
+    unlocked = [model.final_counters[regs.LINK_COUNT + 0x20 * link + 4 * UNLOCKED] for link in range(6)]
+    return model, unlocked
+
+
+def test_reset_follows_pin():
+    model, unlocked = reset_run([(101, 1234), (170, 2000)])
+    assert (model.sync_cycle, model.sync_frame) == (170, 2000)
+    assert unlocked == [0, 0, 0, 0, 0, 1]
+    model, _ = reset_run([(108, 1234), (170, 2000)])
+    assert (model.sync_cycle, model.sync_frame) == (170, 2000)
+    model, unlocked = reset_run([(109, 1234)])
+    assert (model.sync_cycle, model.sync_frame) == (109, 1234)
+    assert unlocked == [0, 0, 0, 0, 0, 1]

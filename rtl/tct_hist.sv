@@ -3,28 +3,31 @@
 module tct_hist
   import tct_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_valid,
-    input  frame_t                      i_frame,
-    input  logic     [MAX_CLUSTERS-1:0] i_cluster_valid,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic     [RESET_HIST_BANKS-1:0] i_bank_rst_n,
+    input  logic                            i_valid,
+    input  frame_t                          i_frame,
+    input  logic     [    MAX_CLUSTERS-1:0] i_cluster_valid,
     // Only the seed position and the energy of a cluster are binned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cluster_t [MAX_CLUSTERS-1:0] i_cluster,
+    input  cluster_t [    MAX_CLUSTERS-1:0] i_cluster,
     // Every unit takes the whole configuration and reads only its own fields
-    input  cfg_t                        i_cfg,
+    input  cfg_t                            i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        i_commit_pending,
-    input  frame_t                      i_commit_frame,
-    input  logic                        i_mon_clear,
-    input  logic                        i_mon_read,
-    input  logic     [  APB_ADDR_W-1:0] i_mon_addr,
-    output logic     [  APB_DATA_W-1:0] o_mon_rdata
+    input  logic                            i_commit_pending,
+    input  frame_t                          i_commit_frame,
+    input  logic                            i_mon_clear,
+    input  logic                            i_mon_read,
+    input  logic     [      APB_ADDR_W-1:0] i_mon_addr,
+    output logic     [      APB_DATA_W-1:0] o_mon_rdata
 );
 
   localparam int WORD_SHIFT = 2;
   localparam int ENERGY_INCR_W = $clog2(MAX_CLUSTERS + 1);
   localparam cfg_hist_t HIST_RESET = cfg_reset().hist;
+  localparam int BANK_RATE = 0;
+  localparam int BANK_ENERGY = 1;
 
   // Bin of a cluster energy
   function automatic logic [HIST_BIN_W-1:0] energy_bin(input sum_t energy,
@@ -177,7 +180,7 @@ module tct_hist
       .INCR_GAP(2)
   ) u_rate (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_bank_rst_n[BANK_RATE]),
       .i_incr      (rate_incr),
       .i_clear     (i_mon_clear),
       .i_read      (rate_read),
@@ -193,7 +196,7 @@ module tct_hist
       .INCR_GAP(1)
   ) u_energy (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_bank_rst_n[BANK_ENERGY]),
       .i_incr      (energy_incr),
       .i_clear     (i_mon_clear),
       .i_read      (energy_read),
@@ -210,6 +213,10 @@ module tct_hist
   endclocking
 
   default disable iff (!i_rst_n);
+
+  // Both banks are in reset with the unit
+  a_bank_reset :
+  assert property (disable iff (1'b0) i_bank_rst_n == {RESET_HIST_BANKS{i_rst_n}});
 
   // One crystal takes at most one cluster a cycle
   for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_distinct

@@ -3,44 +3,45 @@
 module tct_link_rx
   import tct_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic    [  NUM_LINKS-1:0]            i_link_valid,
-    input  logic    [  NUM_LINKS-1:0][     31:0] i_link_data,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic    [RESET_LINK_GROUPS-1:0]            i_group_rst_n,
+    input  logic    [        NUM_LINKS-1:0]            i_link_valid,
+    input  logic    [        NUM_LINKS-1:0][     31:0] i_link_data,
     // Phase and counter are not needed, because the release pulses carry the timing
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                 i_phase,
-    input  frame_t                               i_frame,
+    input  logic                                       i_phase,
+    input  frame_t                                     i_frame,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 i_synced,
-    input  logic                                 i_rel_valid,
-    input  frame_t                               i_rel_frame,
-    input  frame_t                               i_rel_next,
-    input  frame_t                               i_plan_open,
-    input  logic                                 i_realign,
+    input  logic                                       i_synced,
+    input  logic                                       i_rel_valid,
+    input  frame_t                                     i_rel_frame,
+    input  frame_t                                     i_rel_next,
+    input  frame_t                                     i_plan_open,
+    input  logic                                       i_realign,
     // Only the sample count is used here
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                                 i_cfg,
+    input  cfg_t                                       i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 i_commit_pending,
-    input  frame_t                               i_commit_frame,
-    input  logic                                 i_tbl_we,
-    input  logic    [TBL_INDEX_W-1:0]            i_tbl_addr,
-    input  logic    [ APB_DATA_W-1:0]            i_tbl_wdata,
-    input  logic    [TBL_INDEX_W-1:0]            i_tbl_raddr,
-    output logic    [ APB_DATA_W-1:0]            o_tbl_rdata,
-    input  logic                                 i_mon_snapshot,
-    input  logic                                 i_mon_clear,
-    input  logic    [ APB_ADDR_W-1:0]            i_mon_addr,
-    output logic                                 o_rel_valid,
-    output frame_t                               o_rel_frame,
-    output energy_t [  NUM_XTALS-1:0]            o_rel_energy,
-    output energy_t [  NUM_TILES-1:0]            o_rel_tile,
-    output logic    [    NUM_AUX-1:0][RAW_W-1:0] o_rel_aux,
-    output logic    [  NUM_LINKS-1:0]            o_rel_link_err,
-    output logic                                 o_rel_err,
-    output logic    [  NUM_LINKS-1:0]            o_link_locked,
-    output logic    [ APB_DATA_W-1:0]            o_mon_rdata
+    input  logic                                       i_commit_pending,
+    input  frame_t                                     i_commit_frame,
+    input  logic                                       i_tbl_we,
+    input  logic    [      TBL_INDEX_W-1:0]            i_tbl_addr,
+    input  logic    [       APB_DATA_W-1:0]            i_tbl_wdata,
+    input  logic    [      TBL_INDEX_W-1:0]            i_tbl_raddr,
+    output logic    [       APB_DATA_W-1:0]            o_tbl_rdata,
+    input  logic                                       i_mon_snapshot,
+    input  logic                                       i_mon_clear,
+    input  logic    [       APB_ADDR_W-1:0]            i_mon_addr,
+    output logic                                       o_rel_valid,
+    output frame_t                                     o_rel_frame,
+    output energy_t [        NUM_XTALS-1:0]            o_rel_energy,
+    output energy_t [        NUM_TILES-1:0]            o_rel_tile,
+    output logic    [          NUM_AUX-1:0][RAW_W-1:0] o_rel_aux,
+    output logic    [        NUM_LINKS-1:0]            o_rel_link_err,
+    output logic                                       o_rel_err,
+    output logic    [        NUM_LINKS-1:0]            o_link_locked,
+    output logic    [       APB_DATA_W-1:0]            o_mon_rdata
 );
 
   localparam int LANE_W = TBL_INDEX_W - CH_W;
@@ -167,13 +168,13 @@ module tct_link_rx
   assign tbl_lane = i_tbl_addr[TBL_INDEX_W-1:CH_W];
   assign tbl_read_lane = i_tbl_raddr[TBL_INDEX_W-1:CH_W];
 
-  // Build one lane per link
+  // Build one lane per link, with the reset of its group
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_lane
     tct_link_lane #(
         .HODO(link >= NUM_XLINKS)
     ) u_lane (
         .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
+        .i_rst_n         (i_group_rst_n[link/RESET_GROUP_LINKS]),
         .i_link_valid    (link_valid_r[link]),
         .i_link_data     (link_data_r[link]),
         .i_synced        (arrival_synced_r),
@@ -348,6 +349,10 @@ module tct_link_rx
 
   a_release_known :
   assert property (!$isunknown({i_rel_valid, i_synced, i_tbl_we, i_realign}));
+
+  // Every lane is in reset with the unit
+  a_group_reset :
+  assert property (disable iff (1'b0) i_group_rst_n == {RESET_LINK_GROUPS{i_rst_n}});
 `endif
 
 endmodule

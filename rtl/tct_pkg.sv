@@ -78,6 +78,9 @@ package tct_pkg;
   localparam int RESET_SYNC_STAGES = 2;
   localparam int RESET_TREE_STAGES = 2;
   localparam int RESET_PIN_DELAY = RESET_SYNC_STAGES + RESET_TREE_STAGES;
+  localparam int RESET_GROUP_LINKS = 5;
+  localparam int RESET_LINK_GROUPS = (NUM_LINKS + RESET_GROUP_LINKS - 1) / RESET_GROUP_LINKS;
+  localparam int RESET_HIST_BANKS = 2;
 
   // Link receiver pipeline, in cycles from the port to the buffer write
   localparam int LINK_WRITE_CYCLES = 10;
@@ -154,6 +157,27 @@ package tct_pkg;
   typedef logic [E_W-1:0] energy_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [RECORD_W-1:0] record_t;
+
+  // Reset of each unit and array, low in reset
+  typedef struct packed {
+    logic                         timebase;
+    logic                         link_rx;
+    logic [RESET_LINK_GROUPS-1:0] link_group;
+    logic                         seed;
+    logic                         seed_history;
+    logic                         compact;
+    logic                         position;
+    logic                         hodo;
+    logic                         single;
+    logic                         pair;
+    logic                         mult_calib;
+    logic                         hist;
+    logic [RESET_HIST_BANKS-1:0]  hist_bank;
+    logic                         trig_out;
+    logic                         readout;
+    logic                         csr;
+    logic                         ports;
+  } reset_t;
 
   // Link record
   typedef enum logic [KIND_W-1:0] {

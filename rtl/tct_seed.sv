@@ -5,6 +5,7 @@ module tct_seed
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_history_rst_n,
     input  logic                        i_phase,
     input  logic                        i_rel_valid,
     input  frame_t                      i_rel_frame,
@@ -88,7 +89,7 @@ module tct_seed
   // Keep the hit history
   tct_seed_history u_history (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_history_rst_n),
       .i_rel_valid (i_rel_valid),
       .i_rel_frame (i_rel_frame),
       .i_rel_energy(i_rel_energy),
@@ -193,6 +194,10 @@ module tct_seed
   endclocking
 
   default disable iff (!i_rst_n);
+
+  // The history is in reset with the unit
+  a_history_reset :
+  assert property (disable iff (1'b0) i_history_rst_n == i_rst_n);
 
   logic [HALF_XTALS-1:0] seed_conflict;
   logic [HALF_XTALS-1:0] seed_empty;

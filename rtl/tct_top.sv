@@ -36,6 +36,10 @@ module tct_top
     output logic                                     o_irq
 );
 
+  // Reset
+  logic                                      rst_sync_n;
+  reset_t                                    rst_n;
+
   // Configuration
   cfg_t                                      cfg;
   logic                                      commit_pending;
@@ -150,9 +154,29 @@ module tct_top
   logic                                      trunc_event;
   logic        [  APB_DATA_W-1:0]            readout_mon_rdata;
 
+  // Ports that reset holds low
+  logic                                      trig_valid;
+  logic                                      busy;
+  logic                                      axis_tvalid;
+  logic                                      pready;
+  logic                                      pslverr;
+  logic                                      irq;
+
+  tct_reset_sync u_reset_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_sync_n)
+  );
+
+  tct_reset_tree u_reset_tree (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_sync_n),
+      .o_rst_n(rst_n)
+  );
+
   tct_timebase u_timebase (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.timebase),
       .i_sync_valid    (i_sync_valid),
       .i_sync_frame    (i_sync_frame),
       .i_cfg           (cfg),
@@ -177,7 +201,8 @@ module tct_top
 
   tct_link_rx u_link_rx (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.link_rx),
+      .i_group_rst_n   (rst_n.link_group),
       .i_link_valid    (i_link_valid),
       .i_link_data     (i_link_data),
       .i_phase         (phase),
@@ -212,7 +237,8 @@ module tct_top
 
   tct_seed u_seed (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.seed),
+      .i_history_rst_n (rst_n.seed_history),
       .i_phase         (phase),
       .i_rel_valid     (link_rel_valid),
       .i_rel_frame     (link_rel_frame),
@@ -231,7 +257,7 @@ module tct_top
 
   tct_compact u_compact (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.compact),
       .i_valid         (seed_valid),
       .i_frame         (seed_frame),
       .i_top           (seed_top),
@@ -253,7 +279,7 @@ module tct_top
 
   tct_position u_position (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.position),
       .i_valid         (cluster_valid),
       .i_frame         (cluster_frame),
       .i_top           (cluster_top),
@@ -285,7 +311,7 @@ module tct_top
 
   tct_hodo u_hodo (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.hodo),
       .i_rel_valid     (link_rel_valid),
       .i_rel_frame     (link_rel_frame),
       .i_rel_tile      (link_rel_tile),
@@ -313,7 +339,7 @@ module tct_top
 
   tct_single u_single (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.single),
       .i_valid         (hodo_valid),
       .i_frame         (hodo_frame),
       .i_top           (hodo_top),
@@ -332,7 +358,7 @@ module tct_top
 
   tct_pair u_pair (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.pair),
       .i_valid         (position_valid),
       .i_frame         (position_frame),
       .i_top           (position_top),
@@ -350,7 +376,7 @@ module tct_top
 
   tct_mult_calib u_mult_calib (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.mult_calib),
       .i_rel_valid     (link_rel_valid),
       .i_rel_frame     (link_rel_frame),
       .i_rel_aux       (link_rel_aux),
@@ -374,7 +400,8 @@ module tct_top
 
   tct_hist u_hist (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.hist),
+      .i_bank_rst_n    (rst_n.hist_bank),
       .i_valid         (cluster_valid),
       .i_frame         (cluster_frame),
       .i_cluster_valid (cluster_slot_valid),
@@ -390,7 +417,7 @@ module tct_top
 
   tct_trig_out u_trig_out (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.trig_out),
       .i_phase         (phase),
       .i_frame         (frame),
       .i_rel_valid     (rel_valid),
@@ -416,7 +443,7 @@ module tct_top
       .i_mon_snapshot  (mon_snapshot),
       .i_mon_clear     (mon_clear),
       .i_mon_addr      (mon_addr),
-      .o_trig_valid    (o_trig_valid),
+      .o_trig_valid    (trig_valid),
       .o_trig_word     (o_trig_word),
       .o_trig_frame    (o_trig_frame),
       .o_trig_late     (o_trig_late),
@@ -428,7 +455,7 @@ module tct_top
 
   tct_readout u_readout (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (rst_n.readout),
       .i_phase            (phase),
       .i_frame            (frame),
       .i_rel_valid        (rel_valid),
@@ -464,8 +491,8 @@ module tct_top
       .i_mon_snapshot     (mon_snapshot),
       .i_mon_clear        (mon_clear),
       .i_mon_addr         (mon_addr),
-      .o_busy             (o_busy),
-      .o_axis_tvalid      (o_axis_tvalid),
+      .o_busy             (busy),
+      .o_axis_tvalid      (axis_tvalid),
       .o_axis_tdata       (o_axis_tdata),
       .o_axis_tlast       (o_axis_tlast),
       .o_drop_event       (drop_event),
@@ -482,7 +509,7 @@ module tct_top
 
   tct_csr u_csr (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n.csr),
       .i_psel          (i_psel),
       .i_penable       (i_penable),
       .i_pwrite        (i_pwrite),
@@ -491,9 +518,9 @@ module tct_top
       .i_pstrb         (i_pstrb),
       .i_pprot         (i_pprot),
       .o_prdata        (o_prdata),
-      .o_pready        (o_pready),
-      .o_pslverr       (o_pslverr),
-      .o_irq           (o_irq),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_irq           (irq),
       .i_frame         (frame),
       .i_phase         (phase),
       .i_rel_valid     (rel_valid),
@@ -526,6 +553,15 @@ module tct_top
       .o_mon_read      (mon_read)
   );
 
+  // Hold the control outputs low in every cycle in reset. The gate is a register of the tree, so
+  // the ports follow the pin through registers only and drop in the first cycle in reset.
+  assign o_trig_valid = trig_valid && rst_n.ports;
+  assign o_busy = busy && rst_n.ports;
+  assign o_axis_tvalid = axis_tvalid && rst_n.ports;
+  assign o_pready = pready && rst_n.ports;
+  assign o_pslverr = pslverr && rst_n.ports;
+  assign o_irq = irq && rst_n.ports;
+
   // Outputs that no unit reads
   logic unused_outputs;
   assign unused_outputs = ^{link_rel_link_err, cluster_overflow};
@@ -534,7 +570,19 @@ module tct_top
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff (!rst_n.ports);
+
+  // Every unit leaves and enters reset exactly RESET_PIN_DELAY cycles after the pin
+  a_reset_pin_low :
+  assert property (disable iff (1'b0) !i_rst_n |-> ##RESET_PIN_DELAY rst_n == '0);
+
+  a_reset_pin_high :
+  assert property (disable iff (1'b0) i_rst_n |-> ##RESET_PIN_DELAY rst_n == '1);
+
+  // Control outputs are low in every cycle in reset
+  a_reset_outputs :
+  assert property (disable iff (1'b0) !i_rst_n |-> ##RESET_PIN_DELAY !o_trig_valid && !o_busy
+      && !o_axis_tvalid && !o_pready && !o_pslverr && !o_irq);
 
   // Stream handshake
   a_axis_valid_hold :

@@ -39,6 +39,8 @@ tct_readout_queue.sv
 tct_readout_reader.sv
 tct_readout_ring.sv
 tct_readout_writer.sv
+tct_reset_sync.sv
+tct_reset_tree.sv
 tct_seed.sv
 tct_seed_history.sv
 tct_seed_time.sv

@@ -9,3 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tct_pkg.sv"
 
 // Allow record packers to ignore fields that the record layout does not carry
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tct_pkg.sv" -match "*cluster*"
+
+// Let the reset synchronizer and tree start in reset in simulation. Their flops have no reset of
+// their own, and without a start value every unit would run from unknown state until the pin
+// reaches it. Synthesis reads the declarations without start values.
+lint_off -rule PROCASSINIT -file "*rtl/tct_reset_sync.sv"
+lint_off -rule PROCASSINIT -file "*rtl/tct_reset_tree.sv"

@@ -125,6 +125,7 @@ module tct_commit_check
   tct_seed u_seed (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_history_rst_n (i_rst_n),
       .i_phase         (!phase_r),
       .i_rel_valid     (unit_rel_valid_r),
       .i_rel_frame     (unit_rel_frame_r),

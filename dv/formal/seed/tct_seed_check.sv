@@ -61,6 +61,7 @@ module tct_seed_check
   tct_seed u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_history_rst_n (i_rst_n),
       .i_phase         (phase_r),
       .i_rel_valid     (i_rel_valid),
       .i_rel_frame     (rel_frame),

@@ -147,6 +147,7 @@ module tb_tct_commit_drop;
   tct_seed u_seed (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_history_rst_n (rst_n),
       .i_phase         (!phase),
       .i_rel_valid     (lag_valid),
       .i_rel_frame     (lag_frame),

@@ -126,6 +126,7 @@ module tb_tct_hist;
   tct_hist dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_bank_rst_n    ({RESET_HIST_BANKS{rst_n}}),
       .i_valid         (valid),
       .i_frame         (frame),
       .i_cluster_valid (cluster_valid),

@@ -134,6 +134,7 @@ module tb_tct_link_rx;
   tct_link_rx u_link_rx (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_group_rst_n   ({RESET_LINK_GROUPS{rst_n}}),
       .i_link_valid    (link_valid),
       .i_link_data     (link_data),
       .i_phase         (phase),

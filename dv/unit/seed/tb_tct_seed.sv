@@ -64,6 +64,7 @@ module tb_tct_seed;
   tct_seed u_seed (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_history_rst_n (rst_n),
       .i_phase         (phase),
       .i_rel_valid     (rel_valid),
       .i_rel_frame     (rel_frame),

@@ -47,8 +47,6 @@ module tct_timebase
   logic                    synced_nxt;
   frame_t                  sync_frame_r;
   frame_t                  sync_frame_nxt;
-  logic                    mismatch_r;
-  logic                    mismatch_nxt;
   logic                    rel_valid_r;
   logic                    rel_valid_nxt;
   frame_t                  rel_frame_r;
@@ -78,8 +76,17 @@ module tct_timebase
   logic   [APB_DATA_W-1:0] mon_rdata_r;
   logic   [APB_DATA_W-1:0] mon_rdata_nxt;
 
+  logic                    sync_valid_r;
+  frame_t                  sync_number_r;
   logic                    sync_taken;
   logic                    sync_mismatch;
+  logic                    phase_now;
+  frame_t                  frame_now;
+  logic                    synced_now;
+  frame_t                  sync_frame_now;
+  frame_t                  plan_next_now;
+  frame_t                  rel_next_now;
+  logic   [ COUNTER_W-1:0] mismatch_count_inc;
   frame_t                  due_frame;
   frame_t                  due_ahead;
   frame_t                  commit_gap;
@@ -87,13 +94,36 @@ module tct_timebase
   frame_t                  plan_commit_gap;
   logic                    plan_commit_due;
 
-  // Classify the sync pulse
-  assign sync_taken = i_sync_valid && !synced_r;
-  assign sync_mismatch = i_sync_valid && synced_r && (phase_r || (frame_r != i_sync_frame));
+  // Register the sync inputs at the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_valid_r <= 1'b0;
+    end else begin
+      sync_valid_r <= i_sync_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sync_number_r <= i_sync_frame;
+  end
+
+  // Classify the pulse one cycle after the pin. The registers have stepped once since, so a pulse
+  // that matches finds phase 1 of its own frame.
+  assign sync_taken = sync_valid_r && !synced_r;
+  assign sync_mismatch = sync_valid_r && synced_r && (!phase_r || (frame_r != sync_number_r));
+
+  // Show the state as it stands had the pulse been taken at the pin. In the cycle after the first
+  // pulse the registers still hold the unsynchronized count, which is replaced by phase 1 of S.
+  assign phase_now = sync_taken || phase_r;
+  assign frame_now = sync_taken ? sync_number_r : frame_r;
+  assign synced_now = sync_taken || synced_r;
+  assign sync_frame_now = sync_taken ? sync_number_r : sync_frame_r;
+  assign plan_next_now = sync_taken ? sync_number_r : plan_next_r;
+  assign rel_next_now = sync_taken ? sync_number_r : rel_next_r;
 
   // Find the frame due at the phase 0 that comes PLAN_LEAD cycles after the next one
-  assign due_frame = frame_r + FRAME_W'(1 + PLAN_FRAMES) - FRAME_W'(plan_align_r);
-  assign due_ahead = due_frame - plan_next_r;
+  assign due_frame = frame_now + FRAME_W'(1 + PLAN_FRAMES) - FRAME_W'(plan_align_r);
+  assign due_ahead = due_frame - plan_next_now;
 
   // Take the new delay with the release of frame C or a later one, in the plan and at the release
   assign plan_commit_gap = plan_frame_r - i_commit_frame;
@@ -103,34 +133,23 @@ module tct_timebase
 
   // Compute the next state
   always_comb begin
-    phase_nxt = !phase_r;
-    frame_nxt = phase_r ? frame_r + FRAME_W'(1) : frame_r;
-    synced_nxt = synced_r;
-    sync_frame_nxt = sync_frame_r;
-    mismatch_nxt = sync_mismatch;
+    phase_nxt = !phase_now;
+    frame_nxt = phase_now ? frame_now + FRAME_W'(1) : frame_now;
+    synced_nxt = synced_now;
+    sync_frame_nxt = sync_frame_now;
     plan_valid_nxt = 1'b0;
     plan_frame_nxt = plan_frame_r;
-    plan_next_nxt = plan_next_r;
+    plan_next_nxt = plan_next_now;
     plan_align_nxt = plan_align_r;
     realign_nxt = 1'b0;
     rel_valid_nxt = lead_valid_r[PLAN_LEAD-2];
     rel_frame_nxt = rel_frame_r;
-    rel_next_nxt = rel_next_r;
+    rel_next_nxt = rel_next_now;
     align_delay_nxt = align_delay_r;
-
-    // The sync cycle is phase 0 of frame S
-    if (sync_taken) begin
-      phase_nxt = 1'b1;
-      frame_nxt = i_sync_frame;
-      synced_nxt = 1'b1;
-      sync_frame_nxt = i_sync_frame;
-      plan_next_nxt = i_sync_frame;
-      rel_next_nxt = i_sync_frame;
-    end
 
     // Plan at most one release per frame period. A raised delay pauses releases and a lowered one
     // passes frames, which are never released.
-    if (synced_r && phase_r && !due_ahead[FRAME_W-1]) begin
+    if (synced_now && phase_now && !due_ahead[FRAME_W-1]) begin
       plan_valid_nxt = 1'b1;
       plan_frame_nxt = due_frame;
       plan_next_nxt  = due_frame;
@@ -160,9 +179,11 @@ module tct_timebase
     end
   end
 
-  // Count monitor events
+  // Count monitor events. A mismatch is seen one cycle after its pulse, so the register lags the
+  // count by that event, which a clear of the pulse cycle discards and a snapshot adds back.
   always_comb begin
-    mismatch_count_nxt = (i_mon_clear ? '0 : mismatch_count_r) + COUNTER_W'(sync_mismatch);
+    mismatch_count_inc = mismatch_count_r + COUNTER_W'(sync_mismatch);
+    mismatch_count_nxt = i_mon_clear ? '0 : mismatch_count_inc;
     released_count_nxt = (i_mon_clear ? '0 : released_count_r) + COUNTER_W'(rel_valid_r);
   end
 
@@ -182,7 +203,6 @@ module tct_timebase
       frame_r <= '0;
       synced_r <= 1'b0;
       sync_frame_r <= '0;
-      mismatch_r <= 1'b0;
       plan_valid_r <= 1'b0;
       plan_frame_r <= '0;
       plan_next_r <= '0;
@@ -204,7 +224,6 @@ module tct_timebase
       frame_r <= frame_nxt;
       synced_r <= synced_nxt;
       sync_frame_r <= sync_frame_nxt;
-      mismatch_r <= mismatch_nxt;
       plan_valid_r <= plan_valid_nxt;
       plan_frame_r <= plan_frame_nxt;
       plan_next_r <= plan_next_nxt;
@@ -220,22 +239,22 @@ module tct_timebase
       released_count_r <= released_count_nxt;
       mon_rdata_r <= mon_rdata_nxt;
       if (i_mon_snapshot) begin
-        mismatch_snap_r <= mismatch_count_r;
+        mismatch_snap_r <= mismatch_count_inc;
         released_snap_r <= released_count_r;
       end
     end
   end
 
   // Drive the outputs
-  assign o_phase = phase_r;
-  assign o_frame = frame_r;
-  assign o_synced = synced_r;
-  assign o_sync_frame = sync_frame_r;
-  assign o_sync_mismatch = mismatch_r;
+  assign o_phase = phase_now;
+  assign o_frame = frame_now;
+  assign o_synced = synced_now;
+  assign o_sync_frame = sync_frame_now;
+  assign o_sync_mismatch = sync_mismatch;
   assign o_rel_valid = rel_valid_r;
   assign o_rel_frame = rel_frame_r;
-  assign o_rel_next = rel_next_r;
-  assign o_plan_open = plan_next_r + FRAME_W'(plan_valid_r);
+  assign o_rel_next = rel_next_now;
+  assign o_plan_open = sync_taken ? sync_number_r : plan_next_r + FRAME_W'(plan_valid_r);
   assign o_realign = realign_r;
   assign o_align_delay = align_delay_r;
   assign o_mon_rdata = mon_rdata_r;
@@ -298,6 +317,27 @@ module tct_timebase
 
   a_plan_lead_even :
   assert property (PLAN_LEAD % 2 == 0 && PLAN_FRAMES < ALIGN_DELAY_MIN);
+
+  // The cycle of the first pulse at the pin is phase 0 of its frame
+  a_sync_pin_phase :
+  assert property (i_sync_valid && !o_synced |=> o_synced && o_phase && (o_frame == $past(
+      i_sync_frame
+  )) && (o_sync_frame == $past(
+      i_sync_frame
+  )));
+
+  // A later pulse is compared with the time base of its own cycle at the pin
+  a_sync_pin_mismatch :
+  assert property (i_sync_valid && o_synced |=> o_sync_mismatch == ($past(
+      o_phase
+  ) || ($past(
+      o_frame
+  ) != $past(
+      i_sync_frame
+  ))));
+
+  a_sync_pin_ignored :
+  assert property (!i_sync_valid |=> !o_sync_mismatch && (o_synced == $past(o_synced)));
 `endif
 
 endmodule

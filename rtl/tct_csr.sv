@@ -227,8 +227,9 @@ module tct_csr
   logic                                       unused_pprot;
   assign unused_pprot = ^i_pprot;
 
-  // Decode the setup phase
-  assign setup = i_psel && !i_penable;
+  // Decode the setup phase. A master that started a transfer in reset is still in its access
+  // phase when reset ends, so that access phase is decoded as a setup and held one cycle.
+  assign setup = i_psel && (!i_penable || !access_r);
   assign locked_words = (LOCK_SLOTS * APB_DATA_W)'(i_link_locked);
   assign setup_entry = i_paddr[WORD_SHIFT+:TBL_INDEX_W];
   assign setup_table = i_paddr[APB_ADDR_W-1:TABLE_SHIFT] == REG_CAL_TABLE_BASE[APB_ADDR_W-1:TABLE_SHIFT]
@@ -400,10 +401,9 @@ module tct_csr
     end
   end
 
-  // Ready follows reset directly, so no transfer completes in reset and one can complete in the
-  // first cycle after it. A histogram read waits one cycle for the sum of its RAM word and pending
-  // count.
-  assign o_pready = i_rst_n && !wait_r;
+  // Ready comes from registers, so no transfer completes in reset or before its setup has been
+  // decoded. A histogram read waits one cycle for the sum of its RAM word and pending count.
+  assign o_pready = i_rst_n && access_done;
   assign o_pslverr = access_error;
 
   // Decide a commit request
@@ -574,7 +574,7 @@ module tct_csr
   assert property (i_psel && !i_penable |=> i_psel && i_penable);
 
   a_access_after_setup :
-  assert property (i_penable |-> i_psel && ($past(i_psel && !i_penable) || $past(wait_r)));
+  assert property (i_penable && access_r |-> i_psel && ($past(setup) || $past(wait_r)));
 
   a_address_stable :
   assert property (setup |=> $stable(i_paddr) && $stable(i_pwrite));
@@ -583,7 +583,7 @@ module tct_csr
   assert property (setup && i_pwrite |=> $stable(i_pwdata) && $stable(i_pstrb));
 
   a_ready_in_access :
-  assert property (i_psel && i_penable && !wait_r |-> o_pready);
+  assert property (i_psel && i_penable && access_r && !wait_r |-> o_pready);
 
   a_one_wait :
   assert property (wait_r |=> !wait_r);
@@ -592,7 +592,11 @@ module tct_csr
   assert property (wait_r |-> access_r && kind_r == ACCESS_HIST && !write_r);
 
   a_access_tracked :
-  assert property (access_r == (i_psel && i_penable));
+  assert property (access_r |-> i_psel && i_penable);
+
+  // Only an access phase held over from reset goes without its setup
+  a_access_untracked :
+  assert property (i_psel && i_penable && !access_r |-> $past(!i_rst_n));
 
   a_error_in_access :
   assert property (o_pslverr |-> i_psel && i_penable);

@@ -14,7 +14,9 @@ set output_load 5
 # Clock
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
-# Inputs, reset included
+# Inputs, reset included. The reset pin only loads the first synchronizer stage, and each reset
+# net inside the block runs from one register of the reset tree to the registers of its group, so
+# every reset path is an ordinary timed path and needs no exception.
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -clock i_clk -max $input_delay_max $data_inputs
 set_input_delay -clock i_clk -min $input_delay_min $data_inputs

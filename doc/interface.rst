@@ -1781,7 +1781,8 @@ APB transfers
 Every transfer completes in its first access cycle, without wait states, except
 a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes one
 wait state. ``PREADY`` is low in its first access cycle and high in the second,
-which carries the data. A read returns the value that the register, counter or
+which carries the data. A transfer whose setup phase falls in a cycle in reset
+waits until reset ends and then takes one wait state. A read returns the value that the register, counter or
 bin held in the setup cycle. A write
 takes effect at the end of the access cycle, and its checks use the state of that
 cycle. A transfer
@@ -1895,9 +1896,12 @@ distribution before it reaches the logic, so the block follows the pin
 ``i_rst_n`` was low in cycle ``t - 4``. The first cycle after reset is the first
 cycle that is not in reset. In the four cycles after the pin falls the block
 still runs normally, and in the four cycles after it rises the block is still in
-reset. A pulse of one cycle is a full reset. Outputs depend on ``i_rst_n``
+reset. A pulse of one cycle is a full reset. After power-up the state of the
+block is unknown until its first cycle in reset. Outputs depend on ``i_rst_n``
 only through registers, and each output takes its reset value in the first cycle
-in reset.
+in reset. The control outputs ``o_trig_valid``, ``o_busy``, ``o_axis_tvalid``,
+``o_pready``, ``o_pslverr`` and ``o_irq`` have the reset value 0. The data
+outputs have no reset value and are only defined with their valid or ready.
 
 ``i_sync_valid`` and ``i_sync_frame`` are registered at the port. The timing
 above is at the pins, so the cycle in which ``i_sync_valid`` is high is still
@@ -1978,6 +1982,8 @@ Concurrent requests
      - Ignored
    * - Sync pulse in the four cycles after ``i_rst_n`` falls
      - Taken, and then cleared by the reset
+   * - APB transfer whose setup phase is in a cycle in reset
+     - Held with ``o_pready`` low, and completed as if its setup phase were the first cycle after reset
    * - Table write and calibration of a hit on the same entry
      - The hit uses the active copy, and the write goes to the shadow copy
    * - ``CTRL.TRIG_OUT_EN`` cleared in the cycle a word leaves

@@ -567,7 +567,7 @@ module tct_csr
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(!i_rst_n));
 
   // APB protocol
   a_setup_then_access :

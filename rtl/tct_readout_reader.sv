@@ -501,7 +501,7 @@ module tct_readout_reader
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(!i_rst_n));
 
   // Mask words stay within the mask
   a_mask_index :

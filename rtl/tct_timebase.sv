@@ -263,7 +263,7 @@ module tct_timebase
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(!i_rst_n));
 
   // Releases fall in phase 0 and only after sync
   a_release_phase :

@@ -247,7 +247,9 @@ module tct_compact
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   logic [STAGES:0][HALF_XTALS-1:0] seed_delay;
   logic [STAGES:0][HALF_XTAL_W:0] seed_total_delay;

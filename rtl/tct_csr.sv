@@ -567,7 +567,9 @@ module tct_csr
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // APB protocol
   a_setup_then_access :

@@ -354,7 +354,9 @@ module tct_csr_shadow
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Blocks never overlap, so at most one lookup hits
   a_one_block :

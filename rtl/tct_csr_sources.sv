@@ -48,7 +48,9 @@ module tct_csr_sources
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_valid_known :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_valid_known :
   assert property (!$isunknown(i_valid));
 
   a_sources_known :

@@ -109,7 +109,9 @@ module tct_fifo #(
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Handshake checks
   a_control_known :

@@ -212,7 +212,9 @@ module tct_hist
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Both banks are in reset with the unit
   a_bank_reset :

@@ -269,7 +269,9 @@ module tct_hist_bank
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The pending counters are sized for the sweep period and must never wrap
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pending_check

@@ -485,7 +485,9 @@ module tct_hodo
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Inputs
   a_release_once_per_frame :

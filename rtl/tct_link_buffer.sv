@@ -121,7 +121,9 @@ module tct_link_buffer
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The buffer never holds more than its depth, and only held entries are freed
   a_count_bound :

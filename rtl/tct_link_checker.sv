@@ -318,7 +318,9 @@ module tct_link_checker
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_sequence_onehot :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_sequence_onehot :
   assert property ($onehot0(sequence_events));
 
   a_check_onehot :

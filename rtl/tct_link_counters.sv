@@ -73,7 +73,9 @@ module tct_link_counters
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Each counter takes at most one event from each source
   for (genvar index = 0; index < NUM_LINK_COUNTERS; index++) begin : g_check

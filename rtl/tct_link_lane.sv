@@ -285,7 +285,9 @@ module tct_link_lane
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // At every release the head entry belongs to the released frame or a later one, and no entry
   // lies beyond the early limit, because every entry was checked against a pointer at or

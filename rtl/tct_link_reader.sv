@@ -133,7 +133,9 @@ module tct_link_reader
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The released frame's entries form the head of the buffer, so the second half only holds
   // entries of the frame when the first half is all of it

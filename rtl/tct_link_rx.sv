@@ -319,7 +319,9 @@ module tct_link_rx
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The released frame is among the cleared ones
   a_clear_release :

@@ -89,7 +89,9 @@ module tct_link_status
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // A record never lands on a slot that is being cleared or read for its release
   a_write_not_cleared :

@@ -69,7 +69,9 @@ module tct_link_table
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Shadow and active copies agree once the tables have switched
   a_switch_copies :

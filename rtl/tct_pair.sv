@@ -472,7 +472,9 @@ module tct_pair
     end
   end
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The commit lead must let every cluster of C-4 to C-1 see the pending parameters
   a_pending_bits_formed :

@@ -225,7 +225,9 @@ module tct_pair_judge
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_halves_paired :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_halves_paired :
   assert property (s4_valid_r && !s4_top_r |-> $past(
       s4_valid_r && s4_top_r
   ) && ($past(

@@ -355,7 +355,9 @@ module tct_pde_table
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_no_restart_while_busy :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_no_restart_while_busy :
   assert property (start |-> !issue_r && (stage_valid_r == '0));
 
   a_switch_after_rebuild :

@@ -150,7 +150,9 @@ module tct_position_cordic
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_right_half_plane :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_right_half_plane :
   assert property (filled_r[1] |-> !vector_x_r[0][CORDIC_W-1]);
 
   a_start_fits :

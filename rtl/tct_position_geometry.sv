@@ -182,7 +182,9 @@ module tct_position_geometry
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_no_write_while_pending :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_no_write_while_pending :
   assert property (i_commit_pending |-> !(col_write || row_write));
 
   a_active_only_at_switch :

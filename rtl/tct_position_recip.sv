@@ -121,7 +121,9 @@ module tct_position_recip
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_mantissa_normal :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_mantissa_normal :
   assert property (normal_r[2] |-> s2_mantissa_r[MANT_W-1]);
 
   a_product_near_one :

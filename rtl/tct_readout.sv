@@ -370,7 +370,9 @@ module tct_readout
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Releases come in phase 0 after sync
   a_release_phase :

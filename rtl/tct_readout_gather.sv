@@ -369,7 +369,9 @@ module tct_readout_gather
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Releases since reset, the last release jump, and the last frame seen on each stream
   logic         released_r;

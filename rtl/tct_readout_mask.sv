@@ -84,7 +84,9 @@ module tct_readout_mask
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_record_known :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_record_known :
   assert property (!$isunknown({i_clear, i_cluster_valid}));
 
   a_seed_in_array :

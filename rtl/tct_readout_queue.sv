@@ -110,7 +110,9 @@ module tct_readout_queue
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_accept_known :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_accept_known :
   assert property (!$isunknown(i_l1a_valid));
 
   // Queue bounds

@@ -501,7 +501,9 @@ module tct_readout_reader
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Mask words stay within the mask
   a_mask_index :

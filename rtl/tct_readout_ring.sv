@@ -121,7 +121,9 @@ module tct_readout_ring
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_access_known :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_access_known :
   assert property (!$isunknown({i_row_we, i_group_we, i_group_re, i_index_re}));
 
   // The writer owns phase 0 and the reader phase 1, so no port sees both in one cycle

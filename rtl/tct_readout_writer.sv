@@ -194,7 +194,9 @@ module tct_readout_writer
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // One frame in two cycles, written in phase 0
   a_frame_spacing :

@@ -193,7 +193,9 @@ module tct_seed
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The history is in reset with the unit
   a_history_reset :

@@ -64,7 +64,9 @@ module tct_seed_history
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Slots fill from the newest end
   a_valid_contiguous :

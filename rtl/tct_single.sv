@@ -285,7 +285,9 @@ module tct_single
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n)); a_bottom_follows_top :
+  default disable iff ($sampled(
+      !i_rst_n
+  )); a_bottom_follows_top :
   assert property (i_valid && i_top |=> i_valid && !i_top && (i_frame == $past(i_frame)));
 
   a_clusters_packed :

@@ -180,7 +180,8 @@ module tct_timebase
   end
 
   // Count monitor events. A mismatch is seen one cycle after its pulse, so the register lags the
-  // count by that event, which a clear of the pulse cycle discards and a snapshot adds back.
+  // count by that event. A clear in that cycle discards it and a snapshot adds it back, as they
+  // would with the pulse counted in its own cycle.
   always_comb begin
     mismatch_count_inc = mismatch_count_r + COUNTER_W'(sync_mismatch);
     mismatch_count_nxt = i_mon_clear ? '0 : mismatch_count_inc;
@@ -263,7 +264,9 @@ module tct_timebase
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Releases fall in phase 0 and only after sync
   a_release_phase :

@@ -573,7 +573,9 @@ module tct_top
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!rst_n.ports));
+  default disable iff ($sampled(
+      !rst_n.ports
+  ));
 
   // Every unit leaves and enters reset exactly RESET_PIN_DELAY cycles after the pin
   a_reset_pin_low :

@@ -591,7 +591,9 @@ module tct_trig_out
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Last release jump. A lowered ALIGN_DELAY brings the finalize point forward for the frames
   // evaluated before the jump, which then lose the sources that come late.

@@ -23,7 +23,9 @@ module tct_calib_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Round the exact product of the inputs with the proof's reference
   assign exact = (WIDE_W'(raw_r) * 16 - WIDE_W'(pedestal_r) * WIDE_W'(nsamples_r))

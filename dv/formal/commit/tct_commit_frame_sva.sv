@@ -13,7 +13,9 @@ module tct_commit_frame_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The commit frame is 72 frames past the oldest unreleased frame
   a_commit_frame :

@@ -21,7 +21,9 @@ module tct_commit_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   assign since_commit = candidate_frame - i_commit_frame;
 

@@ -22,7 +22,9 @@ module tct_compact_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Check that the clusters are the first four seeds, once each and in order
   function automatic logic first_seeds(input logic [HALF_XTALS-1:0] seeds,

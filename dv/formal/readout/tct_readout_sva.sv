@@ -30,7 +30,9 @@ module tct_readout_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Order records as the ring holds them within a frame
   function automatic logic [KEY_W-1:0] record_order(input logic [63:0] word);

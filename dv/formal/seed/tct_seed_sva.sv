@@ -23,7 +23,9 @@ module tct_seed_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff ($sampled(!i_rst_n));
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Carry the window of each evaluation to its output
   always_ff @(posedge i_clk) begin

@@ -43,7 +43,9 @@ module tct_trig_out_sva
 
   // Checks stop while a commit is pending, because a changed latency may drop words. The disable
   // condition is not sampled, so the registered copy covers the last pending cycle.
-  default disable iff ($sampled(!i_rst_n) || i_commit_pending || pending_r);
+  default disable iff ($sampled(
+      !i_rst_n
+  ) || i_commit_pending || pending_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -27,9 +27,12 @@ module tct_readout_ring
     output index_entry_t [             1:0] o_index_entry
 );
 
+  localparam int GROUP_SLOTS = 1 << GROUP_INDEX_W;
+
   logic         [   ROW_GROUPS-1:0]                   group_en;
   logic         [ INDEX_ADDR_W-1:0]                   group_addr;
   group_t       [   ROW_GROUPS-1:0]                   group_rdata;
+  group_t       [  GROUP_SLOTS-1:0]                   group_slot;
   logic                                               group_read_r;
   logic         [GROUP_INDEX_W-1:0]                   group_index_r;
   group_t                                             group_r;
@@ -75,12 +78,21 @@ module tct_readout_ring
     end
   end
 
+  // Pad the group mux to a power of two with zeros, so that no index falls past the last group
+  for (genvar slot = 0; slot < GROUP_SLOTS; slot++) begin : g_slot
+    if (slot < ROW_GROUPS) begin : g_group
+      assign group_slot[slot] = group_rdata[slot];
+    end else begin : g_spare
+      assign group_slot[slot] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_group_re) begin
       group_index_r <= i_group_index;
     end
     if (group_read_r) begin
-      group_r <= group_rdata[group_index_r];
+      group_r <= group_slot[group_index_r];
     end
   end
 

@@ -467,6 +467,7 @@ package tct_tb_pkg;
       real error;
       real limit;
       bit cut;
+      string listed[$];
       cut = words[$][TRAILER_TRUNC_BIT] === 1'b1 || words[$][TRAILER_LOST_BIT] === 1'b1;
       for (int i = 1; i < words.size() - 1; i++) begin
         if (words[i][63:55] !== TYPE_CLUSTER) continue;
@@ -526,16 +527,14 @@ package tct_tb_pkg;
       end
 
       // Every listed position of a whole event must have been seen
-      foreach (keys_of_event[event_index][k]) begin
-        if (!expected.exists(keys_of_event[event_index][k])) continue;
-        expected.delete(keys_of_event[event_index][k]);
+      if (keys_of_event.exists(event_index)) listed = keys_of_event[event_index];
+      foreach (listed[k]) begin
+        if (!expected.exists(listed[k])) continue;
+        expected.delete(listed[k]);
         unchecked++;
         if (!cut && !entry.lossy) begin
           item_fail(ITEM_POSITION, $sformatf(
-                    "event %0d: listed cluster %s was not sent",
-                    entry.number,
-                    keys_of_event[event_index][k]
-                    ));
+                    "event %0d: listed cluster %s was not sent", entry.number, listed[k]));
         end
       end
       keys_of_event.delete(event_index);

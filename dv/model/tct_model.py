@@ -193,12 +193,23 @@ class Model:
             reset_starts[start + RESET_PIN_DELAY] = length
             reset_cycles.update(range(start + RESET_PIN_DELAY, start + RESET_PIN_DELAY + length))
         transfers = list(stim.apb)
+        setup_at = {}
         for transfer in transfers:
-            if {transfer.cycle, transfer.cycle + 1} & reset_cycles:
+            setup = transfer.cycle
+            if setup in reset_cycles:
+                # Held with PREADY low, then run as if set up in the first cycle after reset
+                if transfer.write:
+                    raise AmbiguousStimulus(f"the model does not run a write held over from reset (cycle {setup})")
+                while setup in reset_cycles:
+                    setup += 1
+            elif setup + 1 in reset_cycles:
                 raise AmbiguousStimulus(f"APB transfer in cycle {transfer.cycle} meets a reset")
+            if setup in setup_at:
+                raise AmbiguousStimulus(f"two APB transfers set up in cycle {setup}")
+            setup_at[setup] = transfer
         final = Transfer(stim.cycles, True, regs.MON_CTRL, 1)
         transfers.append(final)
-        setup_at = {t.cycle: t for t in transfers}
+        setup_at[final.cycle] = final
         self.final_snapshot = None
         end = stim.cycles + 16 + 3 * len(self.regmap.counters)
         self.log(f"running {end} cycles")

@@ -126,6 +126,7 @@ module tct_tb_apb_master
     int setup_cycle;
     int waited = 0;
     int wait_states = 0;
+    bit held;
     logic [APB_DATA_W-1:0] rdata;
     logic error;
     string problem = "";
@@ -136,6 +137,7 @@ module tct_tb_apb_master
       @(negedge i_clk);
     end
     setup_cycle = i_cycle;
+    held = i_rst_n !== 1'b1;
 
     // Setup phase
     o_psel    = 1'b1;
@@ -147,7 +149,7 @@ module tct_tb_apb_master
     o_pprot   = '0;
     @(negedge i_clk);
 
-    // Access phase until ready
+    // Access phase until ready, a transfer held over from reset waiting once more after it
     o_penable = 1'b1;
     forever begin
       @(posedge i_clk);
@@ -163,8 +165,13 @@ module tct_tb_apb_master
 
     // Check the outcome
     if (waited > WAIT_LIMIT) problem = $sformatf("no PREADY after %0d cycles", WAIT_LIMIT);
-    else if (wait_states != expected_wait_states(transfer)) begin
-      problem = $sformatf("%0d wait states", wait_states);
+    else if (wait_states != expected_wait_states(transfer) + (held ? 1 : 0)) begin
+      problem = $sformatf(
+          "%0d wait states%s, PREADY in cycle %0d",
+          wait_states,
+          held ? " after reset" : "",
+          setup_cycle + waited + 1
+      );
     end else if (kind == ITEM_APB && setup_cycle != transfer.cycle) begin
       problem = $sformatf("setup phase in cycle %0d", setup_cycle);
     end else if (error !== transfer.error) problem = $sformatf("PSLVERR is %b", error);

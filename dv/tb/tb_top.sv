@@ -273,11 +273,11 @@ module tb_top;
       int after = resets[i].cycle + resets[i].length + RESET_PIN_DELAY;
       if (at < first || at > after) continue;
       if (trig_valid !== 1'b0 || axis_tvalid !== 1'b0 || busy !== 1'b0 || irq !== 1'b0 ||
-          (at < after && pready !== 1'b0)) begin
+          (at < after && (pready !== 1'b0 || pslverr !== 1'b0))) begin
         if (!resets[i].failed) begin
           $display(
-              "error: port: cycle %0d, reset of cycle %0d: trig_valid %b axis_tvalid %b busy %b irq %b pready %b",
-              at, resets[i].cycle, trig_valid, axis_tvalid, busy, irq, pready);
+              "error: port: cycle %0d, reset of cycle %0d: trig_valid %b axis_tvalid %b busy %b irq %b pready %b pslverr %b",
+              at, resets[i].cycle, trig_valid, axis_tvalid, busy, irq, pready, pslverr);
         end
         resets[i].failed = 1'b1;
       end

@@ -417,8 +417,13 @@ package tct_tb_pkg;
     return values;
   endfunction
 
+  // Float64 values of one cluster
+  class exact_position;
+    real value[NUM_POSITION_FIELDS];
+  endclass
+
   class position_checker;
-    position_values_t expected[string];
+    exact_position expected[string];
     string keys_of_event[int][$];
     real worst[NUM_POSITION_FIELDS];
     int checked;
@@ -438,21 +443,24 @@ package tct_tb_pkg;
       text_reader reader = new("expect_positions.txt");
       longint value;
       logic [63:0] hex;
-      position_values_t values;
+      real field_value;
+      exact_position entry;
       string entry_key;
       while (reader.next()) begin
         if (!reader.expect_fields(2 + NUM_POSITION_FIELDS)) continue;
         if (!reader.dec_field(0, value)) continue;
         if (!reader.hex_field(1, hex)) continue;
+        entry = new();
         for (int field = 0; field < NUM_POSITION_FIELDS; field++) begin
-          void'(reader.real_field(2 + field, values[field]));
+          void'(reader.real_field(2 + field, field_value));
+          entry.value[field] = field_value;
         end
         entry_key = key(int'(value), hex);
         if (expected.exists(entry_key)) begin
           reader.reject("cluster record listed twice for one event");
           continue;
         end
-        expected[entry_key] = values;
+        expected[entry_key] = entry;
         keys_of_event[int'(value)].push_back(entry_key);
       end
       $display("positions: %0d float64 positions expected", expected.size());
@@ -461,7 +469,7 @@ package tct_tb_pkg;
     // Check the records that follow every cluster record of one event
     function void check_event(int event_index, event_t entry, word_queue_t words);
       position_values_t values;
-      position_values_t reference;
+      exact_position exact;
       string entry_key;
       string problem;
       real error;
@@ -490,12 +498,12 @@ package tct_tb_pkg;
           unchecked++;
           continue;
         end
-        reference = expected[entry_key];
+        exact = expected[entry_key];
         expected.delete(entry_key);
         values  = record_values(words[i+1], words[i+2]);
         problem = "";
         for (int field = 0; field < NUM_POSITION_FIELDS; field++) begin
-          error = values[field] - reference[field];
+          error = values[field] - exact.value[field];
           if (error < 0.0) error = -error;
           limit = (field == 3) ? ANGLE_LIMIT_DEGREES : POSITION_LIMIT_MM;
           if (error > worst[field]) worst[field] = error;
@@ -508,7 +516,7 @@ package tct_tb_pkg;
                       field
                   ),
                   values[field],
-                  reference[field]
+                  exact.value[field]
               )
             };
           end

@@ -858,13 +858,18 @@ class Generator:
         # The block is in reset from start + RESET_PIN_DELAY up to the cycle before after
         after = start + length + RESET_PIN_DELAY
         self.log(f"reset pin low in cycles {start} to {start + length - 1}, block in reset up to cycle {after - 1}")
-        if item.get("held_apb"):
-            # Set up in the last cycle in reset, so the read is held until reset ends
+        held = item.get("held_apb")
+        if held == "write":
+            # Set up in the last cycle in reset, so the transfer is held until reset ends
+            self.apb.append(Transfer(after - 1, True, regs.GEO_COL + 4, 0x1234))
+        elif held:
             self.apb.append(Transfer(after - 1, False, regs.CTRL, 0))
         else:
             self.apb.append(Transfer(after, False, regs.ID, 0))
         self.first_after_reset.append(after)
         self.next_apb = after + APB_SPACING
+        if held == "write":
+            self.read(regs.GEO_COL + 4)
         self.read(regs.SYNC_STATUS)
         sync_cycle = after + item.get("sync_after", 20)
         if (sync_cycle - self.sync_cycle) % 2:

@@ -198,8 +198,6 @@ class Model:
             setup = transfer.cycle
             if setup in reset_cycles:
                 # Held with PREADY low, then run as if set up in the first cycle after reset
-                if transfer.write:
-                    raise AmbiguousStimulus(f"the model does not run a write held over from reset (cycle {setup})")
                 while setup in reset_cycles:
                     setup += 1
             elif setup + 1 in reset_cycles:

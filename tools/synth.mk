@@ -3,6 +3,7 @@
 SYNTH_BUILD ?= large
 SYNTH_TOP ?= tct_top
 SYNTH_RESET ?= i_rst_n
+SYNTH_RESET_CELLS ?= u_reset_sync* u_reset_tree*
 SYNTH_SDC ?= syn/constraints.sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_DIR = build/synth/$(SYNTH_BUILD)
@@ -20,7 +21,7 @@ synth:
 	@rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/summary.txt
 	@echo "synth: $(SYNTH_BUILD) build, top $(SYNTH_TOP), log in $(SYNTH_DIR)/synth.log"
 	status=0; \
-	gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
+	SYNTH_RESET_CELLS='$(SYNTH_RESET_CELLS)' gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/$(SYNTH_BUILD).f $(SYNTH_SDC) $(SYNTH_DIR) \
 	  $(SYNTH_RESET) $(SYNTH_THREADS) $(SYNTH_UNITS) 2>&1 | tee $(SYNTH_DIR)/synth.log || status=$$?; \
 	if test -f $(SYNTH_DIR)/units.rpt; then cat $(SYNTH_DIR)/units.rpt $(SYNTH_DIR)/worst_paths.rpt; fi; \
 	exit $$status

@@ -259,6 +259,32 @@ foreach entry [lrange $ranked 0 9] {
 close $channel
 progress "wrote worst_paths.rpt in $out_dir"
 
+# Report the worst path from the reset synchronizer and tree, which is timed as any other path
+set reset_patterns {}
+if {[info exists env(SYNTH_RESET_CELLS)]} {
+  set reset_patterns $env(SYNTH_RESET_CELLS)
+}
+if {[llength $reset_patterns] > 0} {
+  set reset_cells [get_cells -hierarchical $reset_patterns]
+  if {[llength $reset_cells] == 0} {
+    puts stderr "synth: no reset register matches $reset_patterns"
+    exit 1
+  }
+  report_checks -from $reset_cells > $out_dir/reset_paths.rpt
+  set channel [open $out_dir/reset_paths.rpt r]
+  set reset_text [read $channel]
+  close $channel
+  if {![regexp {slack (-?[0-9.]+)} $reset_text match reset_slack]} {
+    puts stderr "synth: reset_paths.rpt gives no slack"
+    exit 1
+  }
+  set channel [open $out_dir/summary.txt a]
+  puts $channel "reset_registers: [llength $reset_cells]"
+  puts $channel "reset_slack_ps: [format %.1f $reset_slack]"
+  close $channel
+  progress "wrote reset_paths.rpt in $out_dir, [llength $reset_cells] reset registers"
+}
+
 
 if {$estimate_slack eq "none"} {
   puts stderr "synth: no timed path in the estimate report"

@@ -103,7 +103,12 @@ module tct_mult_calib_cosmic
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); a_top_pass_kept :
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
+
+  // A passing line is kept with its frame
+  a_top_pass_kept :
   assert property (i_valid && i_top_pass |=> last_top_valid_r && (last_top_frame_r == $past(
       i_frame
   )));

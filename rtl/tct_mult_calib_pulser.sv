@@ -61,7 +61,9 @@ module tct_mult_calib_pulser
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The LFSR never reaches its lock-up state
   a_lfsr_nonzero :

@@ -96,7 +96,9 @@ module tct_mult_calib_window
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The frame itself always counts, and its counts sit in the history a cycle later
   a_own_frame_counted :

@@ -201,10 +201,6 @@ module tct_pair
         wait_energy_r[0][lane][inst][1] <= energy_cut(i_cluster[lane], i_cfg.pair[inst]);
       end
     end
-  end
-
-  // Stage 1, the half three cycles before its energy-distance bits are ready
-  always_ff @(posedge i_clk) begin
     for (int step = 1; step < EDIST_WAIT; step++) begin
       wait_half_r[step]          <= wait_half_r[step-1];
       wait_cluster_valid_r[step] <= wait_cluster_valid_r[step-1];
@@ -212,6 +208,10 @@ module tct_pair
       wait_energy_r[step]        <= wait_energy_r[step-1];
       wait_cfg_r[step]           <= wait_cfg_r[step-1];
     end
+  end
+
+  // Stage 1, the half three cycles before its energy-distance bits are ready
+  always_ff @(posedge i_clk) begin
     s1_half_r          <= wait_half_r[EDIST_WAIT-1];
     s1_cluster_valid_r <= wait_cluster_valid_r[EDIST_WAIT-1];
     s1_lane_r          <= wait_lane_r[EDIST_WAIT-1];

@@ -48,11 +48,6 @@ module tct_trig_out
   localparam int ACC_SPAN = ALIGN_DELAY_MAX - ALIGN_DELAY_MIN + WORD_READY_FRAMES + 2;
   localparam int ACC_W = $clog2(ACC_SPAN);
   localparam int ACC_FRAMES = 1 << ACC_W;
-  localparam int RING_W = (TRIG_RING_FRAMES > 1) ? $clog2(TRIG_RING_FRAMES) : 1;
-  localparam int TAG_W = FRAME_W - RING_W;
-  localparam int ENTRY_W = TAG_W + TRIG_BITS;
-  localparam int QUEUE_DEPTH = 16;
-  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int SOURCE_SLOTS = 1 << SRC_W;
   localparam int LATE_MARGIN = WORD_READY_FRAMES + 1;
   localparam int NUM_SCALERS = 2 * TRIG_BITS + 2;
@@ -68,9 +63,9 @@ module tct_trig_out
   endfunction
 
   // Gather window
-  logic                         acc_released_r    [      ACC_FRAMES];
-  frame_t                       acc_tag_r         [      ACC_FRAMES];
-  logic      [ NUM_SOURCES-1:0] acc_fire_r        [      ACC_FRAMES];
+  logic                         acc_released_r  [ ACC_FRAMES];
+  frame_t                       acc_tag_r       [ ACC_FRAMES];
+  logic      [ NUM_SOURCES-1:0] acc_fire_r      [ ACC_FRAMES];
   logic      [       ACC_W-1:0] rel_slot;
   logic      [       ACC_W-1:0] single_slot;
   logic      [       ACC_W-1:0] pair_slot;
@@ -113,8 +108,8 @@ module tct_trig_out
   logic      [SOURCE_SLOTS-1:0] sources;
   logic      [   TRIG_BITS-1:0] mapped;
   logic      [   TRIG_BITS-1:0] scaled;
-  logic      [  PRESCALE_W-1:0] count_r           [       TRIG_BITS];
-  logic      [  PRESCALE_W-1:0] count_base        [       TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_r         [  TRIG_BITS];
+  logic      [  PRESCALE_W-1:0] count_base      [  TRIG_BITS];
   logic                         late;
 
   // Finalized word
@@ -125,42 +120,13 @@ module tct_trig_out
   logic                         late_wait_r;
   logic                         late_go_r;
 
-  // Ring, written in phase 1 and read in phase 0
-  logic                         fin_write;
-  logic                         queue_push;
-  logic                         queue_pop;
-  frame_t                       queue_frame_r     [     QUEUE_DEPTH];
-  logic      [   TRIG_BITS-1:0] queue_word_r      [     QUEUE_DEPTH];
-  logic      [ QUEUE_DEPTH-1:0] queue_valid_r;
-  logic      [     QUEUE_W-1:0] queue_head_r;
-  logic      [     QUEUE_W-1:0] queue_tail_r;
+  // On-time word from the ring
+  logic                         ontime_load;
+  frame_t                       load_frame;
+  logic                         bypass_hit;
   logic                         queue_hit;
   logic      [   TRIG_BITS-1:0] queue_hit_word;
-  logic                         ring_we;
-  frame_t                       ring_wframe;
-  logic      [   TRIG_BITS-1:0] ring_wword;
-  logic                         ring_re;
-  logic      [      RING_W-1:0] ring_raddr;
-  logic      [     ENTRY_W-1:0] ring_rdata;
-  logic                         ring_written_r    [TRIG_RING_FRAMES];
-  logic      [   LATENCY_W-1:0] read_latency;
-  logic      [   LATENCY_W-1:0] read_latency_prev;
-  logic                         read_pending;
-  frame_t                       read_first_frame;
-  frame_t                       read_new;
-  frame_t                       read_old;
-  logic                         read_is_new;
-  logic                         read_new_reached;
-  logic                         latency_settled_r;
-  frame_t                       read_frame;
-  logic                         read_pending_r;
-  frame_t                       read_frame_r;
-  logic                         read_written_r;
-  logic                         bypass_hit;
-  logic                         ring_hit;
-  logic                         ontime_load;
-  logic                         sent_any_r;
-  frame_t                       sent_last_r;
+  logic      [   TRIG_BITS-1:0] ring_word;
 
   // Output
   logic                         out_valid_r;
@@ -168,7 +134,7 @@ module tct_trig_out
 
   // Scalers
   logic      [ NUM_SCALERS-1:0] scaler_event;
-  logic      [   COUNTER_W-1:0] scaler_value      [     NUM_SCALERS];
+  logic      [   COUNTER_W-1:0] scaler_value    [NUM_SCALERS];
   logic                         mon_hit;
   logic      [   COUNTER_W-1:0] mon_value;
   logic      [    SCALER_W-1:0] mon_index;
@@ -376,139 +342,31 @@ module tct_trig_out
     end
   end
 
-  // Write on-time words in phase 1, because phase 0 reads. A word finalized in phase 0, which only
-  // happens while the finalize pointer catches up after a lowered ALIGN_DELAY, waits in a queue for
-  // a free phase 1, and a read looks it up there.
-  assign fin_write = fin_valid_r && !fin_late_r;
-  assign queue_push = fin_write && !i_phase;
-  assign queue_pop = queue_valid_r[queue_head_r] && i_phase && !fin_write;
-  assign ring_we = i_phase && (fin_write || queue_valid_r[queue_head_r]);
-  assign ring_wframe = fin_write ? fin_frame_r : queue_frame_r[queue_head_r];
-  assign ring_wword = fin_write ? fin_word_r : queue_word_r[queue_head_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_valid_r <= '0;
-      queue_head_r  <= '0;
-      queue_tail_r  <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_valid_r[queue_tail_r] <= 1'b1;
-        queue_tail_r <= queue_tail_r + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_valid_r[queue_head_r] <= 1'b0;
-        queue_head_r <= queue_head_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (queue_push) begin
-      queue_frame_r[queue_tail_r] <= fin_frame_r;
-      queue_word_r[queue_tail_r]  <= fin_word_r;
-    end
-  end
-
-  // Find the frame read in the last phase 0 among the queued words. A word queued in that phase 0
-  // is in the queue by now, and one that left it was written into the ring before the read.
-  always_comb begin
-    queue_hit = 1'b0;
-    queue_hit_word = '0;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_r[entry] && (queue_frame_r[entry] == read_frame_r)) begin
-        queue_hit = 1'b1;
-        queue_hit_word = queue_word_r[entry];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int slot = 0; slot < TRIG_RING_FRAMES; slot++) begin
-        ring_written_r[slot] <= 1'b0;
-      end
-    end else if (ring_we) begin
-      ring_written_r[ring_wframe[RING_W-1:0]] <= 1'b1;
-    end
-  end
-
-  // Pick the frame due in the next phase 0, under the latency of its own frame. The pending
-  // latency already counts before the switch, so that a lowered latency takes over at counter
-  // frame C + LATENCY whatever the finalize timing.
-  assign read_pending = i_commit_pending && !switched_r;
-  assign read_latency = read_pending ? i_cfg.run.latency : latency_r;
-  assign read_latency_prev = read_pending ? latency_r : latency_prev_r;
-  assign read_first_frame = read_pending ? i_commit_frame : latency_frame_r;
-  assign read_new = i_frame + FRAME_W'(1) - FRAME_W'(read_latency);
-  assign read_old = i_frame + FRAME_W'(1) - FRAME_W'(read_latency_prev);
-  assign read_new_reached = frame_reached(read_new, read_first_frame);
-  assign read_is_new = (latency_settled_r && !read_pending) || read_new_reached;
-  assign read_frame = read_is_new ? read_new : read_old;
-  assign ring_re = i_synced && !i_phase && (read_is_new || !frame_reached(
-      read_old, read_first_frame
-  ));
-  assign ring_raddr = read_frame[RING_W-1:0];
-
-  tct_ram_1p #(
-      .DEPTH(TRIG_RING_FRAMES),
-      .WIDTH(ENTRY_W)
-  ) u_ring (
-      .i_clk  (i_clk),
-      .i_en   (ring_we || ring_re),
-      .i_we   (ring_we),
-      .i_addr (ring_we ? ring_wframe[RING_W-1:0] : ring_raddr),
-      .i_wdata({ring_wframe[FRAME_W-1:RING_W], ring_wword}),
-      .o_rdata(ring_rdata)
+  // Ring, written in phase 1 and read in phase 0
+  tct_trig_ring u_ring (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase         (i_phase),
+      .i_frame         (i_frame),
+      .i_synced        (i_synced),
+      .i_commit_pending(i_commit_pending),
+      .i_commit_frame  (i_commit_frame),
+      .i_switched      (switched_r),
+      .i_new_latency   (i_cfg.run.latency),
+      .i_latency       (latency_r),
+      .i_latency_prev  (latency_prev_r),
+      .i_latency_frame (latency_frame_r),
+      .i_fin_valid     (fin_valid_r),
+      .i_fin_late      (fin_late_r),
+      .i_fin_frame     (fin_frame_r),
+      .i_fin_word      (fin_word_r),
+      .o_load          (ontime_load),
+      .o_load_frame    (load_frame),
+      .o_bypass_hit    (bypass_hit),
+      .o_queue_hit     (queue_hit),
+      .o_queue_word    (queue_hit_word),
+      .o_ring_word     (ring_word)
   );
-
-  // Hold the new latency once its first frame is read, because the frame comparison with C wraps
-  // after 2^15 frames and would fall back to the old latency
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      latency_settled_r <= 1'b1;
-    end else if (read_pending) begin
-      latency_settled_r <= 1'b0;
-    end else if (i_synced && !i_phase && read_new_reached) begin
-      latency_settled_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_pending_r <= 1'b0;
-      read_written_r <= 1'b0;
-    end else begin
-      read_pending_r <= ring_re;
-      read_written_r <= ring_re && ring_written_r[ring_raddr];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ring_re) begin
-      read_frame_r <= read_frame;
-    end
-  end
-
-  // Take a word finalized one cycle before its read from the finalize register, because the ring
-  // returns the old entry for a read in its write cycle
-  assign bypass_hit = fin_valid_r && !fin_late_r && (fin_frame_r == read_frame_r);
-  assign ring_hit = read_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] ==
-      read_frame_r[FRAME_W-1:RING_W]);
-  assign ontime_load = read_pending_r && (bypass_hit || queue_hit || ring_hit) &&
-      (!sent_any_r || frame_after(
-      read_frame_r, sent_last_r
-  ));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sent_any_r  <= 1'b0;
-      sent_last_r <= '0;
-    end else if (ontime_load) begin
-      sent_any_r  <= 1'b1;
-      sent_last_r <= read_frame_r;
-    end
-  end
 
   // Output register
   always_ff @(posedge i_clk) begin
@@ -527,10 +385,10 @@ module tct_trig_out
       o_trig_frame <= fin_frame_r;
     end else if (ontime_load && queue_hit) begin
       o_trig_word  <= queue_hit_word;
-      o_trig_frame <= read_frame_r;
+      o_trig_frame <= load_frame;
     end else if (ontime_load) begin
-      o_trig_word  <= ring_rdata[TRIG_BITS-1:0];
-      o_trig_frame <= read_frame_r;
+      o_trig_word  <= ring_word;
+      o_trig_frame <= load_frame;
     end
   end
 
@@ -662,16 +520,6 @@ module tct_trig_out
   a_inputs_known :
   assert property (!$isunknown({i_single_valid, i_pair_valid, i_mc_valid}));
 
-  // The ring has one port, and the queue never fills
-  a_ring_one_access :
-  assert property (!(ring_we && ring_re));
-
-  a_queue_room :
-  assert property (queue_push |-> !queue_valid_r[queue_tail_r]);
-
-  // A frame is queued at most once, and an on-time read finds it in one place only
-  a_queue_one_source :
-  assert property (read_pending_r |-> !(queue_hit && (bypass_hit || ring_hit)));
 
   a_released_frame_kept :
   assert property (i_rel_valid && acc_released_r[rel_slot] |-> frame_after(
@@ -690,7 +538,7 @@ module tct_trig_out
   a_one_ontime_per_frame :
   assert property (ontime_load |=> !ontime_load && out_valid_r && !out_late_r
       && (o_trig_frame == $past(
-      read_frame_r
+      load_frame
   )));
 
   a_ontime_phase :

@@ -46,5 +46,6 @@ tct_seed_window.sv
 tct_single.sv
 tct_timebase.sv
 tct_trig_out.sv
+tct_trig_ring.sv
 tct_trig_scaler.sv
 tct_top.sv

@@ -17,12 +17,13 @@ depth 100
 abc bmc3
 
 [script]
-read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_out.sv tct_trig_out_check.sv --top tct_trig_out_check
+read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv --top tct_trig_out_check
 prep -top tct_trig_out_check
 
 [files]
 ../../../rtl/tct_pkg.sv
 ../../../rtl/tct_ram_1p.sv
 ../../../rtl/tct_trig_scaler.sv
+../../../rtl/tct_trig_ring.sv
 ../../../rtl/tct_trig_out.sv
 tct_trig_out_check.sv

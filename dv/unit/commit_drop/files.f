@@ -12,5 +12,6 @@
 ../../../rtl/tct_seed_window.sv
 ../../../rtl/tct_seed.sv
 ../../../rtl/tct_trig_scaler.sv
+../../../rtl/tct_trig_ring.sv
 ../../../rtl/tct_trig_out.sv
 tb_tct_commit_drop.sv

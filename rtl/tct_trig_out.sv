@@ -57,15 +57,17 @@ module tct_trig_out
 
   typedef logic [TRIG_BITS-1:0][SRC_W-1:0] map_t;
   typedef logic [TRIG_BITS-1:0][PRESCALE_W-1:0] prescale_t;
+  typedef frame_t [ACC_FRAMES-1:0] acc_tag_t;
+  typedef logic [ACC_FRAMES-1:0][NUM_SOURCES-1:0] acc_fire_t;
 
   function automatic logic frame_after(input frame_t frame, input frame_t target);
     return frame_reached(frame, target) && (frame != target);
   endfunction
 
   // Gather window
-  logic                         acc_released_r  [ ACC_FRAMES];
-  frame_t                       acc_tag_r       [ ACC_FRAMES];
-  logic      [ NUM_SOURCES-1:0] acc_fire_r      [ ACC_FRAMES];
+  logic      [  ACC_FRAMES-1:0] acc_released_r;
+  acc_tag_t                     acc_tag_r;
+  acc_fire_t                    acc_fire_r;
   logic      [       ACC_W-1:0] rel_slot;
   logic      [       ACC_W-1:0] single_slot;
   logic      [       ACC_W-1:0] pair_slot;

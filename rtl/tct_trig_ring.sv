@@ -38,45 +38,45 @@ module tct_trig_ring
   endfunction
 
   // Write queue
-  logic                     fin_write;
-  logic                     queue_push;
-  logic                     queue_pop;
-  frame_t                   queue_frame_r     [     QUEUE_DEPTH];
-  logic   [  TRIG_BITS-1:0] queue_word_r      [     QUEUE_DEPTH];
-  logic   [QUEUE_DEPTH-1:0] queue_valid_r;
-  logic   [    QUEUE_W-1:0] queue_head_r;
-  logic   [    QUEUE_W-1:0] queue_tail_r;
-  logic                     queue_hit;
-  logic   [  TRIG_BITS-1:0] queue_hit_word;
+  logic                          fin_write;
+  logic                          queue_push;
+  logic                          queue_pop;
+  frame_t                        queue_frame_r     [QUEUE_DEPTH];
+  logic   [       TRIG_BITS-1:0] queue_word_r      [QUEUE_DEPTH];
+  logic   [     QUEUE_DEPTH-1:0] queue_valid_r;
+  logic   [         QUEUE_W-1:0] queue_head_r;
+  logic   [         QUEUE_W-1:0] queue_tail_r;
+  logic                          queue_hit;
+  logic   [       TRIG_BITS-1:0] queue_hit_word;
 
   // Ring
-  logic                     ring_we;
-  frame_t                   ring_wframe;
-  logic   [  TRIG_BITS-1:0] ring_wword;
-  logic                     ring_re;
-  logic   [     RING_W-1:0] ring_raddr;
-  logic   [    ENTRY_W-1:0] ring_rdata;
-  logic                     ring_written_r    [TRIG_RING_FRAMES];
+  logic                          ring_we;
+  frame_t                        ring_wframe;
+  logic   [       TRIG_BITS-1:0] ring_wword;
+  logic                          ring_re;
+  logic   [          RING_W-1:0] ring_raddr;
+  logic   [         ENTRY_W-1:0] ring_rdata;
+  logic   [TRIG_RING_FRAMES-1:0] ring_written_r;
 
   // Read scheduling
-  logic   [  LATENCY_W-1:0] read_latency;
-  logic   [  LATENCY_W-1:0] read_latency_prev;
-  logic                     read_pending;
-  frame_t                   read_first_frame;
-  frame_t                   read_new;
-  frame_t                   read_old;
-  logic                     read_is_new;
-  logic                     read_new_reached;
-  logic                     latency_settled_r;
-  frame_t                   read_frame;
-  logic                     read_pending_r;
-  frame_t                   read_frame_r;
-  logic                     read_written_r;
-  logic                     bypass_hit;
-  logic                     ring_hit;
-  logic                     ontime_load;
-  logic                     sent_any_r;
-  frame_t                   sent_last_r;
+  logic   [       LATENCY_W-1:0] read_latency;
+  logic   [       LATENCY_W-1:0] read_latency_prev;
+  logic                          read_pending;
+  frame_t                        read_first_frame;
+  frame_t                        read_new;
+  frame_t                        read_old;
+  logic                          read_is_new;
+  logic                          read_new_reached;
+  logic                          latency_settled_r;
+  frame_t                        read_frame;
+  logic                          read_pending_r;
+  frame_t                        read_frame_r;
+  logic                          read_written_r;
+  logic                          bypass_hit;
+  logic                          ring_hit;
+  logic                          ontime_load;
+  logic                          sent_any_r;
+  frame_t                        sent_last_r;
 
   // Write on-time words in phase 1, because phase 0 reads. A word finalized in phase 0, which only
   // happens while the finalize pointer catches up after a lowered ALIGN_DELAY, waits in a queue for

@@ -3,10 +3,16 @@
 BUILD_DIR ?= build
 FORMAL_TIMEOUT ?= 900
 
+# Wall-clock limit of each proof in seconds, over all of its tasks
+FORMAL_TIMEOUT.trig_out ?= 600
+FORMAL_TIMEOUT.commit ?= 600
+
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
 
 formal_job = $(filter %/$(1).sby,$(FORMAL_JOBS))
+formal_timeout = $(or $(FORMAL_TIMEOUT.$(1)),$(FORMAL_TIMEOUT))
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *\#/d;/^ *$$/d;p}' $(call formal_job,$(1)) | awk '{ print $$1 }')
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
@@ -14,13 +20,27 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proofs in dv/formal"; exit 1; }
 	@echo "formal: $(words $(FORMAL_NAMES)) passed"
 
-# Run one proof from its own folder, which its file paths are relative to
+# Run one proof from its own folder, which its file paths are relative to. A file with tasks runs
+# them one after another, each in its own folder. Every task must end in PASS, so an undecided,
+# failed or timed-out task fails the target.
 # TMPDIR is kept short because abc can hang on a long temporary path.
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@command -v sby > /dev/null || { echo "formal $*: sby is not installed"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
 	@echo "formal $*: $$(head -n 1 $(call formal_job,$*) | sed 's/^# *//')"
-	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	  sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 | tee $(CURDIR)/$(BUILD_DIR)/formal/$*.log
-	@grep -q 'DONE (PASS, rc=0)' $(BUILD_DIR)/formal/$*.log || { echo "formal $*: did not pass"; exit 1; }
+	@echo "formal $*: limit $(call formal_timeout,$*) s$(if $(call formal_tasks,$*), for tasks $(call formal_tasks,$*))"
+	start=$$(date +%s); \
+	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(call formal_timeout,$*) \
+	  sby -f $(if $(call formal_tasks,$*),--sequential --prefix,-d) $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 \
+	  | tee $(CURDIR)/$(BUILD_DIR)/formal/$*.log; \
+	echo "formal $*: $$(( $$(date +%s) - start )) s"
+	@log=$(BUILD_DIR)/formal/$*.log; \
+	if grep 'DONE (' $$log | grep -vq 'DONE (PASS, rc=0)'; then \
+	  echo "formal $*: a task did not pass"; exit 1; \
+	fi; \
+	for task in $(or $(call formal_tasks,$*),-); do \
+	  pattern='DONE (PASS, rc=0)'; \
+	  if [ "$$task" != - ]; then pattern="_$$task] $$pattern"; fi; \
+	  grep -qF "$$pattern" $$log || { echo "formal $*: task $$task did not pass"; exit 1; }; \
+	done
 	@echo "formal $*: passed"

@@ -2,57 +2,91 @@
 
 module tct_trig_out_check
   import tct_pkg::*;
-(
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input frame_t                      i_sync_frame,
-    input logic      [    ALIGN_W-1:0] i_align_delay,
-    input logic      [  LATENCY_W-1:0] i_latency,
-    input cfg_trig_t                   i_trig,
-    input frame_t                      i_watch_frame,
-    input logic                        i_single_valid,
-    input logic      [            4:0] i_single_age,
-    input logic                        i_single_top,
-    input logic      [NUM_SINGLES-1:0] i_single_fire
+#(
+    localparam int ACC_W = $clog2(ALIGN_DELAY_MAX - ALIGN_DELAY_MIN + WORD_READY_FRAMES + 2)
+) (
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input frame_t                        i_sync_frame,
+    input logic        [    ALIGN_W-1:0] i_align_delay,
+    input logic        [  LATENCY_W-1:0] i_latency,
+    input cfg_trig_t                     i_trig,
+    input logic                          i_single_valid,
+    input frame_t                        i_single_frame,
+    input logic                          i_single_top,
+    input logic        [NUM_SINGLES-1:0] i_single_fire,
+    input logic                          i_pair_valid,
+    input frame_t                        i_pair_frame,
+    input logic        [  NUM_PAIRS-1:0] i_pair_fire,
+    input logic                          i_mc_valid,
+    input frame_t                        i_mc_frame,
+    input logic                          i_mult_fire,
+    input calib_fire_t                   i_calib_fire,
+    input logic                          i_mon_snapshot,
+    input logic                          i_mon_clear,
+    input logic        [ APB_ADDR_W-1:0] i_mon_addr,
+    input logic        [      ACC_W-1:0] i_watch_slot
 );
 
   localparam int LATENCY_LIMIT = WORD_READY_FRAMES + TRIG_RING_FRAMES;
   localparam int LATE_MARGIN = WORD_READY_FRAMES + 1;
+  localparam int ELAPSED_W = 8;
+  localparam int RING_W = $clog2(TRIG_RING_FRAMES);
+  localparam int TAG_W = FRAME_W - RING_W;
+  localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(256);
 
-  logic                       started_r = 1'b0;
-  logic                       phase_r;
-  frame_t                     counter_r;
-  frame_t                     sync_frame_r;
-  logic      [   ALIGN_W-1:0] align_delay_r;
-  logic      [ LATENCY_W-1:0] latency_r;
-  cfg_trig_t                  trig_r;
-  frame_t                     watch_r;
-  logic                       pending_r;
-  cfg_t                       cfg;
-  frame_t                     due_frame;
-  logic                       rel_valid;
-  logic                       released_any_r;
-  frame_t                     last_rel_r;
-  frame_t                     single_frame;
-  frame_t                     hold_lag;
-  logic      [            4:0] released_span_r;
+  typedef logic [ELAPSED_W-1:0] elapsed_t;
+  typedef logic [TRIG_RING_FRAMES-1:0][TRIG_BITS+TAG_W-1:0] ring_words_t;
 
-  logic                       trig_valid;
-  logic      [ TRIG_BITS-1:0] trig_word;
-  frame_t                     trig_frame;
-  logic                       trig_late;
-  logic                       late_event;
-  logic      [APB_DATA_W-1:0] mon_rdata;
-  logic                       source_valid;
-  logic      [NUM_SOURCES-1:0] source;
+  function automatic logic frame_after(input frame_t frame, input frame_t target);
+    return frame_reached(frame, target) && (frame != target);
+  endfunction
 
-  logic                       late_mode;
-  frame_t                     target;
-  frame_t                     deadline;
-  logic                       watch_released_r;
-  logic      [           1:0] watch_sent_r;
-  logic                       watch_out;
-  logic                       on_target;
+  logic                          started_r = 1'b0;
+  logic                          phase_r;
+  frame_t                        counter_r;
+  elapsed_t                      elapsed_r;
+  frame_t                        sync_frame_r;
+  logic        [    ALIGN_W-1:0] align_delay_r;
+  logic        [  LATENCY_W-1:0] latency_r;
+  cfg_trig_t                     trig_r;
+  logic                          pending_r;
+  cfg_t                          cfg;
+  frame_t                        due_frame;
+  logic                          rel_valid;
+  logic                          released_any_r;
+  frame_t                        last_rel_r;
+
+  logic                          trig_valid;
+  logic        [  TRIG_BITS-1:0] trig_word;
+  frame_t                        trig_frame;
+  logic                          trig_late;
+  logic                          late_event;
+  logic        [ APB_DATA_W-1:0] mon_rdata;
+  logic                          source_valid;
+  logic        [NUM_SOURCES-1:0] source;
+
+  // Reference
+  logic                          late_mode;
+  logic        [  LATENCY_W-1:0] target;
+  frame_t                        expected_frame;
+  logic                          expected_valid;
+
+  // Invariant terms
+  logic                          first_cycle;
+  elapsed_t                      span;
+  logic                          switch_done;
+  elapsed_t                      settle_at;
+  frame_t                        written_last;
+  logic                          word_sent;
+  ring_words_t                   ring_words;
+  logic        [     RING_W-1:0] read_slot;
+  logic        [      ACC_W-1:0] watch_slot_r;
+  logic        [      ACC_W-1:0] pointer_slot;
+  logic        [      ACC_W-1:0] pointer_next_slot;
+  logic        [            2:0] slot_holds;
+  frame_t                        pointer_next;
+  logic                          pointer_lemma;
 
   tct_trig_out u_dut (
       .i_clk           (i_clk),
@@ -65,23 +99,23 @@ module tct_trig_out_check
       .i_synced        (started_r),
       .i_align_delay   (align_delay_r),
       .i_single_valid  (i_single_valid),
-      .i_single_frame  (single_frame),
+      .i_single_frame  (i_single_frame),
       .i_single_top    (i_single_top),
       .i_single_fire   (i_single_fire),
-      .i_pair_valid    (1'b0),
-      .i_pair_frame    ('0),
-      .i_pair_fire     ('0),
-      .i_mc_valid      (1'b0),
-      .i_mc_frame      ('0),
-      .i_mult_fire     (1'b0),
-      .i_calib_fire    ('0),
+      .i_pair_valid    (i_pair_valid),
+      .i_pair_frame    (i_pair_frame),
+      .i_pair_fire     (i_pair_fire),
+      .i_mc_valid      (i_mc_valid),
+      .i_mc_frame      (i_mc_frame),
+      .i_mult_fire     (i_mult_fire),
+      .i_calib_fire    (i_calib_fire),
       .i_cfg           (cfg),
       .i_commit_pending(pending_r),
       .i_commit_frame  (sync_frame_r),
       .i_out_enable    (1'b1),
-      .i_mon_snapshot  (1'b0),
-      .i_mon_clear     (1'b0),
-      .i_mon_addr      ('0),
+      .i_mon_snapshot  (i_mon_snapshot),
+      .i_mon_clear     (i_mon_clear),
+      .i_mon_addr      (i_mon_addr),
       .o_trig_valid    (trig_valid),
       .o_trig_word     (trig_word),
       .o_trig_frame    (trig_frame),
@@ -99,19 +133,23 @@ module tct_trig_out_check
 
   assume property (@(posedge i_clk) started_r == i_rst_n);
 
+  // Count frames since S, saturating, so that no check depends on the frame count wrapping
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       phase_r <= 1'b0;
       counter_r <= i_sync_frame;
+      elapsed_r <= '0;
       sync_frame_r <= i_sync_frame;
       align_delay_r <= i_align_delay;
       latency_r <= i_latency;
       trig_r <= i_trig;
-      watch_r <= i_watch_frame;
     end else begin
       phase_r <= !phase_r;
       if (phase_r) begin
         counter_r <= counter_r + FRAME_W'(1);
+        if (elapsed_r != '1) begin
+          elapsed_r <= elapsed_r + 1'b1;
+        end
       end
     end
   end
@@ -121,7 +159,7 @@ module tct_trig_out_check
       && align_delay_r <= ALIGN_W'(ALIGN_DELAY_MAX) && latency_r >= LATENCY_W'(LATENCY_MIN)
       && latency_r <= LATENCY_W'(align_delay_r) + LATENCY_W'(LATENCY_LIMIT)));
 
-  // Commit the configuration for frame S and later, ending 32 frames after it
+  // Commit the configuration for frame S, pending until the release of S + 32
   always_comb begin
     cfg = '0;
     cfg.run.align_delay = align_delay_r;
@@ -129,76 +167,227 @@ module tct_trig_out_check
     cfg.trig = trig_r;
   end
 
-  assign hold_lag = due_frame - sync_frame_r - FRAME_W'(COMMIT_HOLD);
-
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       pending_r <= 1'b1;
-    end else if (rel_valid && !hold_lag[FRAME_W-1]) begin
+    end else if (rel_valid && elapsed_r == ELAPSED_W'(align_delay_r) + ELAPSED_W'(COMMIT_HOLD)) begin
       pending_r <= 1'b0;
     end
   end
 
   // Release frame R in phase 0 of counter R + ALIGN_DELAY, from S on
-  // A flag rather than a frame comparison keeps the releases going after the frame count wraps.
   assign due_frame = counter_r - FRAME_W'(align_delay_r);
-  assign rel_valid = started_r && !phase_r && (released_any_r || due_frame == sync_frame_r);
+  assign rel_valid = started_r && !phase_r && (released_any_r || elapsed_r == ELAPSED_W'(align_delay_r));
 
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       released_any_r <= 1'b0;
-      released_span_r <= '0;
     end else if (rel_valid) begin
       released_any_r <= 1'b1;
       last_rel_r <= due_frame;
-      if (released_any_r && released_span_r != '1) begin
-        released_span_r <= released_span_r + 1'b1;
-      end
     end
   end
 
-  // Singles of a released frame arrive after its evaluation and before its word is finalized
-  assign single_frame = last_rel_r - FRAME_W'(i_single_age);
+  // Deliver sources only for an open frame before its word is finalized, as the unit checks
+  assume property (@(posedge i_clk) !i_single_valid || (u_dut.acc_released_r[i_single_frame[ACC_W-1:0]]
+      && u_dut.acc_tag_r[i_single_frame[ACC_W-1:0]] == i_single_frame
+      && frame_after(
+      i_single_frame + FRAME_W'(WORD_READY_FRAMES - 1), u_dut.rel_last_r
+  )));
 
-  assume property (@(posedge i_clk) !i_single_valid || (released_any_r && !rel_valid
-      && i_single_age >= 5'(EVAL_OFFSET) && i_single_age < 5'(WORD_READY_FRAMES - 1)
-      && i_single_age <= released_span_r));
+  assume property (@(posedge i_clk) !i_pair_valid || (u_dut.acc_released_r[i_pair_frame[ACC_W-1:0]]
+      && u_dut.acc_tag_r[i_pair_frame[ACC_W-1:0]] == i_pair_frame
+      && frame_after(
+      i_pair_frame + FRAME_W'(WORD_READY_FRAMES - 1), u_dut.rel_last_r
+  )));
 
-  // Follow one frame
+  assume property (@(posedge i_clk) !i_mc_valid || (u_dut.acc_released_r[i_mc_frame[ACC_W-1:0]]
+      && u_dut.acc_tag_r[i_mc_frame[ACC_W-1:0]] == i_mc_frame
+      && frame_after(
+      i_mc_frame + FRAME_W'(WORD_READY_FRAMES - 1), u_dut.rel_last_r
+  )));
+
+  // Expect the word of frame X - T in phase P of counter frame X, from frame S on. On time T is
+  // LATENCY and P is 0, late T is ALIGN_DELAY + 31 and P is 1.
   assign late_mode = latency_r < LATENCY_W'(align_delay_r) + LATENCY_W'(LATE_MARGIN);
-  assign target = late_mode ? watch_r + FRAME_W'(align_delay_r) + FRAME_W'(LATE_MARGIN)
-      : watch_r + FRAME_W'(latency_r);
-  assign deadline = target + FRAME_W'(1);
-  assign watch_out = trig_valid && trig_frame == watch_r;
-  assign on_target = (counter_r == target) && (phase_r == late_mode) && (trig_late == late_mode);
+  assign target = late_mode ? LATENCY_W'(align_delay_r) + LATENCY_W'(LATE_MARGIN) : latency_r;
+  assign expected_frame = counter_r - FRAME_W'(target);
+  assign expected_valid = started_r && (phase_r == late_mode) && (elapsed_r >= ELAPSED_W'(target));
 
+`ifdef TCT_PROOF_WORD
+  // Every frame from S on has one word, at its target cycle, and no other word leaves
+  a_word_exact :
+  assert property (@(posedge i_clk) !started_r || (trig_valid == expected_valid
+      && (!expected_valid || (trig_frame == expected_frame && trig_late == late_mode))));
+`endif
+
+  // Induction invariants, proved with the property. SPAN counts the frames released after S and
+  // saturates with the elapsed count.
+  assign first_cycle = (elapsed_r == '0) && !phase_r;
+  assign span = elapsed_r - ELAPSED_W'(align_delay_r) - ELAPSED_W'(!phase_r);
+  assign switch_done = released_any_r && (span >= ELAPSED_W'(WORD_READY_FRAMES));
+  assign settle_at = (ELAPSED_W'(latency_r) > ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN + 1))
+      ? ELAPSED_W'(latency_r) - 1'b1 : ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN);
+  assign written_last = last_rel_r - FRAME_W'(WORD_READY_FRAMES) - FRAME_W'(phase_r);
+  assign read_slot = u_dut.u_ring.read_frame_r[RING_W-1:0];
+  assign word_sent = !late_mode && (elapsed_r >= ELAPSED_W'(latency_r));
+
+  // Check the timebase model against the elapsed count
+  a_elapsed :
+  assert property (@(posedge i_clk) !started_r || elapsed_r == '1
+      || counter_r - sync_frame_r == FRAME_W'(elapsed_r));
+
+  a_released_any :
+  assert property (@(posedge i_clk) !started_r || released_any_r == ((elapsed_r > ELAPSED_W'(align_delay_r))
+      || (elapsed_r == ELAPSED_W'(align_delay_r) && phase_r)));
+
+  a_last_release :
+  assert property (@(posedge i_clk) !started_r || !released_any_r
+      || last_rel_r == counter_r - FRAME_W'(align_delay_r) - FRAME_W'(!phase_r));
+
+  a_pending :
+  assert property (@(posedge i_clk) !started_r || pending_r == !(released_any_r
+      && span >= ELAPSED_W'(COMMIT_HOLD)));
+
+  // Check that the first cycle after reset starts from the reset values
+  a_reset_values :
+  assert property (@(posedge i_clk) !started_r || !first_cycle || (u_dut.ptr_r == '0
+      && !u_dut.switched_r && !u_dut.switch_armed_r && u_dut.latency_r == LATENCY_RESET
+      && u_dut.latency_prev_r == LATENCY_RESET));
+
+  // Check the finalize pointer and the gather window
+  a_started :
+  assert property (@(posedge i_clk) !started_r || (u_dut.started_r == released_any_r
+      && (!released_any_r || u_dut.rel_last_r == last_rel_r)));
+
+  a_pointer :
+  assert property (@(posedge i_clk) !started_r || first_cycle || u_dut.ptr_r == ((released_any_r
+      && span >= ELAPSED_W'(WORD_READY_FRAMES)) ? last_rel_r - FRAME_W'(WORD_READY_FRAMES - 1)
+      : sync_frame_r));
+
+  // A slot holds frame LAST - BACK once that frame is released, for BACK up to 127
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
-      watch_released_r <= 1'b0;
-      watch_sent_r <= '0;
-    end else begin
-      if (rel_valid && due_frame == watch_r) begin
-        watch_released_r <= 1'b1;
-      end
-      if (watch_out && watch_sent_r != 2'd3) begin
-        watch_sent_r <= watch_sent_r + 2'd1;
-      end
+      watch_slot_r <= i_watch_slot;
     end
   end
 
-  // A word leaves only for a released frame, once, at its target cycle
-  a_released :
-  assert property (@(posedge i_clk) !started_r || !watch_out || watch_released_r);
+  assign pointer_slot = u_dut.ptr_r[ACC_W-1:0];
+  assign pointer_next_slot = pointer_slot + 1'b1;
 
-  a_once :
-  assert property (@(posedge i_clk) !started_r || !watch_out || watch_sent_r == '0);
+  for (genvar index = 0; index < 3; index++) begin : g_slot
+    logic   [ACC_W-1:0] slot;
+    logic   [ACC_W-1:0] back;
+    frame_t             frame;
 
-  a_on_target :
-  assert property (@(posedge i_clk) !started_r || !watch_out || on_target);
+    assign slot = (index == 0) ? watch_slot_r : (index == 1) ? pointer_slot : pointer_next_slot;
+    assign back = last_rel_r[ACC_W-1:0] - slot;
+    assign frame = last_rel_r - FRAME_W'(back);
+    assign slot_holds[index] = !released_any_r || (ELAPSED_W'(back) > span)
+        || (u_dut.acc_released_r[slot] && u_dut.acc_tag_r[slot] == frame);
+  end
 
-  // The word of a released frame has left by its deadline
-  a_left :
-  assert property (@(posedge i_clk) !started_r || !watch_released_r
-      || !(counter_r == deadline && !phase_r) || watch_sent_r == 2'd1);
+  assign pointer_next = u_dut.ptr_r + 1'b1;
+  assign pointer_lemma = !released_any_r || ((u_dut.acc_released_r[pointer_slot]
+      && u_dut.acc_tag_r[pointer_slot] == u_dut.ptr_r) && (u_dut.ptr_r == last_rel_r
+      || (u_dut.acc_released_r[pointer_next_slot] && u_dut.acc_tag_r[pointer_next_slot]
+      == pointer_next)));
+
+  // Each task proves its own assertions and takes as assumptions only what an earlier task proved
+`ifdef TCT_PROOF_WINDOW
+  // Prove the slot rule for a free slot, which stands for every slot
+  a_slot_open :
+  assert property (@(posedge i_clk) !started_r || slot_holds[0]);
+`endif
+
+`ifdef TCT_PROOF_LEMMA
+  // Take the slot rule at the two slots that the unit reads next, and prove that they hold their
+  // frames
+  assume property (@(posedge i_clk) !started_r || (slot_holds[1] && slot_holds[2]));
+
+  a_pointer_slot :
+  assert property (@(posedge i_clk) !started_r || pointer_lemma);
+`endif
+
+`ifdef TCT_PROOF_WORD
+  assume property (@(posedge i_clk) !started_r || pointer_lemma);
+
+  a_next_slot :
+  assert property (@(posedge i_clk) !started_r || !released_any_r || (span == '0 && phase_r)
+      || (u_dut.next_released_r && u_dut.next_tag_r == u_dut.ptr_r));
+`endif
+
+  // Check the switch to the committed configuration, at the finalize of frame S
+  a_switch_armed :
+  assert property (@(posedge i_clk) !started_r || first_cycle || switch_done
+      || (!u_dut.switched_r && u_dut.switch_armed_r));
+
+  a_switched :
+  assert property (@(posedge i_clk) !started_r || !switch_done || u_dut.switch_armed_r == 1'b0
+      && u_dut.switched_r == (pending_r || (span == ELAPSED_W'(COMMIT_HOLD) && phase_r)));
+
+  a_latency :
+  assert property (@(posedge i_clk) !started_r || first_cycle || (switch_done
+      ? (u_dut.latency_r == latency_r && u_dut.latency_prev_r == LATENCY_RESET
+      && u_dut.latency_frame_r == sync_frame_r)
+      : (u_dut.latency_r == LATENCY_RESET && u_dut.latency_prev_r == LATENCY_RESET)));
+
+`ifdef TCT_PROOF_WORD
+  // Check the finalized word and the late path
+  a_finalized :
+  assert property (@(posedge i_clk) !started_r || (u_dut.fin_valid_r == (switch_done && phase_r)
+      && (!switch_done || (u_dut.fin_frame_r == last_rel_r - FRAME_W'(WORD_READY_FRAMES)
+      && u_dut.fin_late_r == late_mode))));
+
+  a_late_path :
+  assert property (@(posedge i_clk) !started_r || (u_dut.late_wait_r == (u_dut.fin_valid_r
+      && late_mode) && u_dut.late_go_r == (switch_done && late_mode && !phase_r)));
+
+  // Check the ring, its read schedule and the last word sent on time
+  a_queue_empty :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.queue_valid_r == '0);
+
+  a_read_pending :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.read_pending_r == phase_r);
+
+  a_settled :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.latency_settled_r == (first_cycle
+      || elapsed_r > settle_at || (elapsed_r == settle_at && phase_r)));
+
+  a_read_frame :
+  assert property (@(posedge i_clk) !started_r || first_cycle || u_dut.u_ring.read_frame_r
+      == (phase_r ? ((elapsed_r + 1'b1 >= ELAPSED_W'(latency_r) || elapsed_r == '1)
+      ? counter_r + FRAME_W'(1) - FRAME_W'(latency_r) : counter_r + FRAME_W'(1) - FRAME_W'(LATENCY_RESET))
+      : ((elapsed_r >= ELAPSED_W'(latency_r)) ? counter_r - FRAME_W'(latency_r)
+      : counter_r - FRAME_W'(LATENCY_RESET))));
+
+  assign ring_words = u_dut.u_ring.u_ring.u_words.o_words;
+
+  a_read_data :
+  assert property (@(posedge i_clk) !started_r || !phase_r || (u_dut.u_ring.read_written_r
+      == u_dut.u_ring.ring_written_r[read_slot]
+      && u_dut.u_ring.u_ring.g_flops.rdata_r[TRIG_BITS+:TAG_W]
+      == ring_words[read_slot][TRIG_BITS+:TAG_W]));
+
+  for (genvar slot = 0; slot < TRIG_RING_FRAMES; slot++) begin : g_ring
+    logic   [RING_W-1:0] back;
+    frame_t              written_back;
+
+    assign back = written_last[RING_W-1:0] - RING_W'(slot);
+    assign written_back = written_last - FRAME_W'(back);
+
+    a_ring_written :
+    assert property (@(posedge i_clk) !started_r || u_dut.u_ring.ring_written_r[slot] == (!late_mode
+        && switch_done && span >= ELAPSED_W'(WORD_READY_FRAMES) + ELAPSED_W'(phase_r) + ELAPSED_W'(back)));
+
+    a_ring_tag :
+    assert property (@(posedge i_clk) !started_r || !u_dut.u_ring.ring_written_r[slot]
+        || ring_words[slot][TRIG_BITS+:TAG_W] == written_back[FRAME_W-1:RING_W]);
+  end
+
+  a_sent :
+  assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.sent_any_r == word_sent
+      && (!word_sent || u_dut.u_ring.sent_last_r == counter_r - FRAME_W'(latency_r))));
+`endif
 
 endmodule

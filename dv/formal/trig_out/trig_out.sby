@@ -1,24 +1,68 @@
-# Bounded check, depth 100 cycles (49 frames after the reset cycle), stopped
-# after 600 s. The configuration is committed for the sync frame S on, with
-# LATENCY from LATENCY_MIN up to ALIGN_DELAY + 38, the most that the
-# eight-frame ring serves. The register block would place C at least 72 frames
-# after S, so this start is earlier than the block allows. Frames before C
-# would run at the reset LATENCY of 256, which the formal build's ring cannot
-# hold. The first word is due in cycle 80 (ALIGN_DELAY 8, sent late), so the
-# depth covers only the settings whose followed word is due within it. Pair,
-# multiplicity and calibration sources are not fed.
+# Trigger word proof, unbounded by k-induction (induction depth 2 cycles)
+#
+# Every frame from the sync frame S on has exactly one trigger word, which leaves in
+# phase 0 of counter frame F + LATENCY, or flagged late in phase 1 of counter frame
+# F + ALIGN_DELAY + 31 when LATENCY < ALIGN_DELAY + 31, and no other word leaves.
+#
+# The unit's inputs are free except for these assumptions, each one an assertion that
+# a feeding unit or the unit itself makes about these inputs:
+# - Timebase a_release_phase, a_release_time, a_release_after, a_release_spacing,
+#   a_phase_toggle and a_sync_once, with ALIGN_DELAY held. The harness models them:
+#   after sync at frame S the phase toggles, the counter steps once a frame, and frame
+#   R is released in phase 0 of counter frame R + ALIGN_DELAY, from S on.
+# - The unit's a_first_release_is_sync, a_release_phase and a_release_in_order, which
+#   the model meets, and a_single_slot_open, a_single_before_finalize and the pair and
+#   multiplicity forms of both, assumed on free source inputs. The clause of the
+#   latter for a realignment jump is left out, because ALIGN_DELAY does not change.
+# - Register block a_shadow_stable and a_commit_frame_stable. The configuration is
+#   committed from reset for C = S and stays pending until the release of S + 32. The
+#   register block would place C 72 frames after the oldest unreleased frame
+#   (a_commit_frame), so this start is earlier than it allows. Frames before C would
+#   run at the reset LATENCY of 256, which the formal build's eight-frame ring cannot
+#   hold.
+# - ALIGN_DELAY 8 to 88 and LATENCY from 4 up to ALIGN_DELAY + 38, the most that the
+#   eight-frame ring serves. This goes past the formal build's LATENCY range of 4 to 8
+#   so that on-time words pass through the ring.
+#
+# Not covered: a change of LATENCY or ALIGN_DELAY after the first frame. The same
+# property runs as concurrent assertions (tct_trig_out_sva.sv) in every top-level test,
+# realignment and latency commits included.
+#
+# The word contents (next_fire_r, fin_word_r) are cut to free values, because no
+# assertion here depends on them. tct_ring_words.sv names the eight ring entries,
+# because the formal front end cannot reach into the RAM array.
+#
+# The tasks run in order, and each takes as assumptions only what an earlier one
+# proved. window proves the gather slot rule for a free slot, so for every slot.
+# lemma takes that rule at the two slots that the unit reads next and proves that they
+# hold their frames. word takes that and proves the property with the invariants of
+# the finalize path, the ring, the read schedule and the latency hold. Every task also
+# proves the invariants of the timebase model, the pointer and the commit switch.
+
+[tasks]
+window
+lemma
+word
 
 [options]
-timeout 600
-mode bmc
-depth 100
+mode prove
+depth 2
+timeout 300
 
 [engines]
-abc bmc3
+window: smtbmc yices
+lemma: smtbmc yices
+word: smtbmc bitwuzla
 
 [script]
-read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv --top tct_trig_out_check
+window: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_WINDOW tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
+lemma: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_LEMMA tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
+word: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_WORD tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
 prep -top tct_trig_out_check
+memory_map
+opt -fast
+cutpoint w:u_dut.next_fire_r w:u_dut.fin_word_r
+opt_clean -purge
 
 [files]
 ../../../rtl/tct_pkg.sv
@@ -27,3 +71,4 @@ prep -top tct_trig_out_check
 ../../../rtl/tct_trig_ring.sv
 ../../../rtl/tct_trig_out.sv
 tct_trig_out_check.sv
+tct_ring_words.sv

@@ -4,5 +4,6 @@ trig_out/tct_trig_out_sva.sv
 readout/tct_readout_sva.sv
 commit/tct_commit_sva.sv
 commit/tct_commit_frame_sva.sv
+commit/tct_commit_trig_sva.sv
 calib/tct_calib_round_ref.sv
 calib/tct_calib_sva.sv

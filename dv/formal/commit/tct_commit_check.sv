@@ -18,6 +18,10 @@ module tct_commit_check
 );
 
   localparam int SKIP_MAX = ALIGN_DELAY_MAX - ALIGN_DELAY_MIN;
+
+  function automatic logic frame_after(input frame_t frame, input frame_t target);
+    return frame_reached(frame, target) && (frame != target);
+  endfunction
   localparam energy_t THRESHOLD_RESET = E_W'(100);
   localparam logic [K_W-1:0] WINDOW_RESET = K_W'(4);
 
@@ -75,6 +79,25 @@ module tct_commit_check
   energy_t                      expected_threshold;
   logic       [        K_W-1:0] expected_window;
 
+  // Trigger output unit
+  localparam logic [LATENCY_W-1:0] TRIG_LATENCY_RESET = LATENCY_W'(256);
+
+  logic                                     trig_valid;
+  logic   [  TRIG_BITS-1:0]                 trig_word;
+  frame_t                                   trig_frame;
+  logic                                     trig_late;
+  logic                                     trig_late_event;
+  logic                                     trig_source_valid;
+  logic   [NUM_SOURCES-1:0]                 trig_source;
+  logic   [ APB_DATA_W-1:0]                 trig_mon_rdata;
+  logic                                     rel_seen_r;
+  logic   [  TRIG_BITS-1:0][     SRC_W-1:0] trig_map_r;
+  logic   [  TRIG_BITS-1:0][PRESCALE_W-1:0] trig_prescale_r;
+  logic   [  LATENCY_W-1:0]                 trig_latency_r;
+  logic                                     trig_takes_new;
+  frame_t                                   trig_lag;
+  frame_t                                   trig_since_commit;
+
   tct_csr u_csr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -121,6 +144,46 @@ module tct_commit_check
       .o_mon_read      ()
   );
 
+`ifdef TCT_COMMIT_TRIG
+  // The trigger output unit takes the releases of the timebase directly
+  tct_trig_out u_trig (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase         (phase_r),
+      .i_frame         (next_r),
+      .i_rel_valid     (rel_valid),
+      .i_rel_frame     (rel_frame),
+      .i_sync_frame    (sync_frame_r),
+      .i_synced        (synced_r),
+      .i_align_delay   (cfg.run.align_delay),
+      .i_single_valid  (1'b0),
+      .i_single_frame  ('0),
+      .i_single_top    (1'b0),
+      .i_single_fire   ('0),
+      .i_pair_valid    (1'b0),
+      .i_pair_frame    ('0),
+      .i_pair_fire     ('0),
+      .i_mc_valid      (1'b0),
+      .i_mc_frame      ('0),
+      .i_mult_fire     (1'b0),
+      .i_calib_fire    ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(pending),
+      .i_commit_frame  (commit_frame),
+      .i_out_enable    (out_enable),
+      .i_mon_snapshot  (mon_snapshot),
+      .i_mon_clear     (mon_clear),
+      .i_mon_addr      (mon_addr),
+      .o_trig_valid    (trig_valid),
+      .o_trig_word     (trig_word),
+      .o_trig_frame    (trig_frame),
+      .o_trig_late     (trig_late),
+      .o_late_event    (trig_late_event),
+      .o_source_valid  (trig_source_valid),
+      .o_source        (trig_source),
+      .o_mon_rdata     (trig_mon_rdata)
+  );
+`else
   // The seed finder sees each release one cycle late, as the link receiver delivers it
   tct_seed u_seed (
       .i_clk           (i_clk),
@@ -140,6 +203,7 @@ module tct_commit_check
       .o_data          (seed_data),
       .o_err           (seed_err)
   );
+`endif
 
   // Reset in the first cycle only
   always_ff @(posedge i_clk) begin
@@ -171,8 +235,12 @@ module tct_commit_check
   // allowed at every other release from C on while the commit is pending, which covers that case.
   assign rel_lag   = rel_frame - commit_frame;
   assign rel_valid = synced_r && !phase_r && i_release;
+`ifdef TCT_COMMIT_TRIG
+  assign rel_frame = next_r;
+`else
   assign rel_frame = next_r + (skip_allowed_r ? FRAME_W'(i_skip) : '0);
-  assign rel_next  = rel_valid ? rel_frame : next_r;
+`endif
+  assign rel_next = rel_valid ? rel_frame : next_r;
 
   assume property (@(posedge i_clk) !rel_valid || !skip_allowed_r || i_skip <= 7'(SKIP_MAX));
 
@@ -206,6 +274,43 @@ module tct_commit_check
     unit_rel_frame_r <= rel_frame;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r  <= 1'b0;
+      rel_seen_r <= 1'b0;
+    end else begin
+      pending_r <= pending;
+      if (rel_valid) begin
+        rel_seen_r <= 1'b1;
+      end
+    end
+  end
+
+`ifdef TCT_COMMIT_TRIG
+  // Model the configuration that each finalized frame must use. The unit finalizes frame P, its
+  // pointer, when DUE is set, and frames from C on take the committed configuration.
+  assign trig_takes_new = waiting_r && frame_reached(u_trig.ptr_r, commit_frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= 1'b0;
+      for (int bit_index = 0; bit_index < TRIG_BITS; bit_index++) begin
+        trig_map_r[bit_index] <= SRC_W'(SRC_NONE);
+      end
+      trig_prescale_r <= '0;
+      trig_latency_r  <= TRIG_LATENCY_RESET;
+    end else begin
+      if (pending && !pending_r) begin
+        waiting_r <= 1'b1;
+      end else if (u_trig.due && trig_takes_new) begin
+        waiting_r <= 1'b0;
+        trig_map_r <= cfg.trig.map;
+        trig_prescale_r <= cfg.trig.prescale;
+        trig_latency_r <= cfg.run.latency;
+      end
+    end
+  end
+`else
   // Model the configuration that each evaluated frame must use
   assign candidate = unit_rel_frame_r - FRAME_W'(EVAL_OFFSET);
   assign since_commit = candidate - model_frame_r;
@@ -215,12 +320,10 @@ module tct_commit_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= 1'b0;
       waiting_r <= 1'b0;
       threshold_r <= THRESHOLD_RESET;
       window_r <= WINDOW_RESET;
     end else begin
-      pending_r <= pending;
       if (pending && !pending_r) begin
         waiting_r <= 1'b1;
         model_frame_r <= commit_frame;
@@ -233,6 +336,7 @@ module tct_commit_check
       end
     end
   end
+`endif
 
   // Induction invariants, each proved with the properties below
   // Frame distances are taken as signed 16-bit differences, which stay far from wrapping. The
@@ -246,6 +350,10 @@ module tct_commit_check
   logic   commit_write_kind;
 
   assign next_lag = next_r - commit_frame;
+`ifdef TCT_COMMIT_TRIG
+  assign trig_lag = u_trig.rel_last_r - u_trig.ptr_r;
+  assign trig_since_commit = u_trig.ptr_r - commit_frame;
+`endif
   assign shadow_write_kind = u_csr.write_r && (4'(u_csr.kind_r) == KIND_SHADOW
       || 4'(u_csr.kind_r) == KIND_TABLE);
   assign commit_write_kind = u_csr.write_r && u_csr.addr_r == REG_COMMIT
@@ -256,6 +364,7 @@ module tct_commit_check
   assert property (@(posedge i_clk) !started_r || !u_csr.access_r
       || !(shadow_write_kind || commit_write_kind) || u_csr.guarded_r);
 
+`ifndef TCT_COMMIT_TRIG
   // Check that the unit release is the release of the last cycle
   a_unit_release :
   assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
@@ -263,6 +372,7 @@ module tct_commit_check
 
   a_unit_phase :
   assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r || phase_r);
+`endif
 
   // Check that releases approach C one frame at a time until C is reached
   a_before_reached :
@@ -279,6 +389,62 @@ module tct_commit_check
   a_pending_synced :
   assert property (@(posedge i_clk) !started_r || !pending || synced_r);
 
+`ifdef TCT_COMMIT_TRIG
+  // Check that releases come one frame at a time, from the sync frame on
+  a_trig_started :
+  assert property (@(posedge i_clk) !started_r || (u_trig.started_r
+      ? (synced_r && rel_seen_r && u_trig.rel_last_r + FRAME_W'(1) == next_r)
+      : (!rel_seen_r && next_r == sync_frame_r && (phase_r || u_trig.ptr_r == sync_frame_r)
+      && (synced_r || (sync_frame_r == '0 && u_trig.ptr_r == '0)))));
+
+  // Check that the pointer trails the last release by 29 frames, or stays at the sync frame
+  a_trig_pointer :
+  assert property (@(posedge i_clk) !started_r || !u_trig.started_r
+      || (trig_lag <= FRAME_W'(WORD_READY_FRAMES - 1) && (trig_lag == FRAME_W'(WORD_READY_FRAMES - 1)
+      || u_trig.ptr_r == sync_frame_r)));
+
+  // Check that the switch is armed exactly while a pending commit has reached the pointer
+  a_trig_armed :
+  assert property (@(posedge i_clk) !started_r || u_trig.switch_armed_r == (pending_r
+      && !u_trig.switched_r && frame_reached(
+      u_trig.ptr_r, commit_frame
+  )));
+
+  // Check that the model waits while the unit has not switched, before C
+  a_trig_waits :
+  assert property (@(posedge i_clk) !started_r || (waiting_r == (pending && pending_r
+      && !u_trig.switched_r) && (!u_trig.switched_r || (pending_r
+      && frame_after(
+      u_trig.ptr_r, commit_frame
+  )))));
+
+  // Check that the pointer stays within the window of the commit
+  a_trig_near :
+  assert property (@(posedge i_clk) !started_r || !pending_r || (trig_since_commit[FRAME_W-1]
+      ? trig_since_commit >= -FRAME_W'(COMMIT_LEAD + WORD_READY_FRAMES)
+      : (trig_since_commit <= FRAME_W'(COMMIT_HOLD) && (trig_since_commit == '0
+      || u_trig.switched_r || !waiting_r))));
+
+  // Check that the pointer reaches C by the 30th release after C
+  a_trig_progress :
+  assert property (@(posedge i_clk) !started_r || !pending || !u_csr.reached_r
+      || next_r == commit_frame + FRAME_W'(u_csr.hold_count_r) + FRAME_W'(1));
+
+  // Check that the unit holds the configuration of the model
+  a_trig_config :
+  assert property (@(posedge i_clk) !started_r || (u_trig.map_r == trig_map_r
+      && u_trig.prescale_r == trig_prescale_r && u_trig.latency_r == trig_latency_r));
+
+  // Every finalized frame uses one whole configuration, the new one with its prescaler counts
+  // restarted from frame C on
+  a_trig_whole :
+  assert property (@(posedge i_clk) !started_r || !u_trig.due || u_trig.switch_armed_r
+      == trig_takes_new);
+
+  // The unit has switched by the time the commit ends
+  a_trig_switched :
+  assert property (@(posedge i_clk) !started_r || !pending_r || pending || !waiting_r);
+`else
   // Check that the model waits only while its commit is pending, with the shadow values
   a_model_waits :
   assert property (@(posedge i_clk) !started_r || !waiting_r || (pending && pending_r
@@ -304,6 +470,7 @@ module tct_commit_check
   a_whole :
   assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
       || (u_seed.threshold_sel == expected_threshold && u_seed.hit_window_sel == expected_window));
+`endif
 
   // The commit frame is 72 frames past the oldest unreleased frame
   a_commit_frame :

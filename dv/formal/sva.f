@@ -5,5 +5,7 @@ readout/tct_readout_sva.sv
 commit/tct_commit_sva.sv
 commit/tct_commit_frame_sva.sv
 commit/tct_commit_trig_sva.sv
+commit/tct_commit_mc_sva.sv
+commit/tct_commit_hodo_sva.sv
 calib/tct_calib_round_ref.sv
 calib/tct_calib_sva.sv

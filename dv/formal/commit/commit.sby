@@ -1,28 +1,42 @@
 # Commit proofs, unbounded by k-induction (induction depth 4 cycles)
 #
-# seed: the register block is driven by free legal APB transfers and a timebase model
-# whose releases from frame C on may skip up to 80 frames at every other release, a
+# Each task proves for one unit that a commit takes effect whole in one frame: every
+# frame before C uses the old configuration, every frame from C on the committed one,
+# and the unit has switched before PENDING clears. The register block is driven by
+# free legal APB transfers and a timebase model that releases frames in order in
+# phase 0 from the sync frame on. The induction invariants are asserted in the
+# harness, so they are proved with the properties.
+#
+# seed: releases from frame C on may skip up to 80 frames at every other release, a
 # superset of what a lowered ALIGN_DELAY does. The seed finder sees each release one
 # cycle late, as the link receiver delivers it, and its energies are tied to zero.
 #
-# trig: the same register block and timebase model, without skips, drive the trigger
-# output unit, whose sources are tied to zero. Every frame that the unit finalizes
-# uses the map, the prescale factors, the latency and the prescaler restart of one
-# configuration, the committed one from frame C on, and the unit has switched before
-# PENDING clears. A commit that lowers ALIGN_DELAY is left out, because the unit's
-# pointer then catches up over several cycles and its bound needs invariants that
-# this harness does not have yet.
+# trig: the trigger output unit takes the releases directly. Every frame that it
+# finalizes uses the map, the prescale factors, the latency and the prescaler restart
+# of one configuration. Its sources are tied to zero. Releases do not skip, so a
+# commit that lowers ALIGN_DELAY is not covered, because the finalize pointer then
+# catches up over several cycles and bounding it needs invariants not written here.
 #
-# Not covered here: the readout, singles, pair, hodoscope, multiplicity and
-# calibration units and the link receiver's calibration tables. Their commit switches
-# are checked in simulation only.
+# mult_calib and hodo: the releases skip as in seed. Each unit sees each release one
+# cycle late and the two halves of its evaluated frame (the released frame less 4) in
+# the next two cycles, in release order, a fixed-latency stand-in for the cluster
+# path. Cluster contents, aux lines and tiles are tied to zero. mult_calib checks the
+# calibration settings taken at each release and the multiplicity settings taken with
+# each frame's clusters. hodo checks the thresholds taken at each release and the
+# layer-match and cluster-X tables looked up for each frame, which the register block
+# writes.
 #
-# The induction invariants are asserted in the harness, so they are proved with the
-# properties.
+# Not covered: the singles unit, whose switch also needs its threshold table rebuilt
+# for the commit; the pair unit, whose window buffers hold clusters formed under both
+# configurations; the readout, which stages the switch until frame C reaches its ring;
+# the histograms; and the link receiver's calibration tables, which switch per link at
+# the first in-time record of frame C. Their switches are checked in simulation only.
 
 [tasks]
 seed
 trig
+mult_calib
+hodo
 
 [options]
 mode prove
@@ -35,14 +49,23 @@ smtbmc yices
 [script]
 seed: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv --top tct_commit_check
 trig: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_TRIG tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_trig_ring.sv tct_trig_out.sv tct_commit_check.sv --top tct_commit_check
+mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
+hodo: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HODO tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hodo.sv tct_commit_check.sv --top tct_commit_check
 prep -top tct_commit_check
 trig: memory_map
 trig: opt -fast
 trig: opt_clean -purge
+mult_calib: memory_map
+mult_calib: opt -fast
+mult_calib: opt_clean -purge
+hodo: memory_map
+hodo: opt -fast
+hodo: opt_clean -purge
 
 [files]
 ../../../rtl/tct_pkg.sv
 ../../../rtl/tct_ram_1p.sv
+../../../rtl/tct_ram_1r1w.sv
 ../../../rtl/tct_trig_scaler.sv
 ../../../rtl/tct_csr_shadow.sv
 ../../../rtl/tct_csr_sources.sv
@@ -53,4 +76,6 @@ trig: opt_clean -purge
 ../../../rtl/tct_seed.sv
 ../../../rtl/tct_trig_ring.sv
 ../../../rtl/tct_trig_out.sv
+../../../rtl/tct_mult_calib.sv
+../../../rtl/tct_hodo.sv
 tct_commit_check.sv

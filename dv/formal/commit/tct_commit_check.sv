@@ -98,6 +98,54 @@ module tct_commit_check
   frame_t                                   trig_lag;
   frame_t                                   trig_since_commit;
 
+  // Multiplicity and calibration unit
+  localparam cfg_t CFG_RESET = cfg_reset();
+
+  typedef struct packed {
+    cfg_mult_t mult;
+    logic      hodo_top_enable;
+    logic      hodo_bottom_enable;
+  } mc_cluster_cfg_t;
+
+  logic            mc_valid;
+  frame_t          mc_frame;
+  logic            mc_mult_fire;
+  record_t         mc_mult_rec;
+  calib_fire_t     mc_calib_fire;
+  record_t         mc_calib_rec;
+  logic            cl_top_r;
+  logic            cl_bottom_r;
+  frame_t          cl_frame_r;
+  logic            mc_rel_waiting_r;
+  logic            mc_cl_waiting_r;
+  cfg_calib_t      mc_rel_model_r;
+  mc_cluster_cfg_t mc_cl_model_r;
+  mc_cluster_cfg_t mc_cl_new;
+  logic            mc_rel_takes_new;
+  logic            mc_cl_takes_new;
+
+  // Hodoscope unit
+  localparam int HODO_MATCH_W = 2 * TILES * TILES;
+  localparam int HODO_RANGE_W = NUM_TILES * 2 * COL_W;
+
+  logic                           hodo_valid;
+  frame_t                         hodo_frame;
+  logic                           hodo_top;
+  logic        [MAX_CLUSTERS-1:0] hodo_cluster_valid;
+  cluster_t    [MAX_CLUSTERS-1:0] hodo_cluster;
+  hodo_flags_t [MAX_CLUSTERS-1:0] hodo_flags;
+  logic        [ HODO_LAYERS-1:0] hodo_layer;
+  logic        [  APB_DATA_W-1:0] hodo_tbl_rdata;
+  logic                           hodo_rel_waiting_r;
+  logic                           hodo_tbl_waiting_r;
+  cfg_hodo_t                      hodo_rel_model_r;
+  logic        [HODO_MATCH_W-1:0] hodo_match_model_r;
+  logic        [HODO_RANGE_W-1:0] hodo_range_model_r;
+  logic        [HODO_MATCH_W-1:0] hodo_match_expected_r;
+  logic        [HODO_RANGE_W-1:0] hodo_range_expected_r;
+  logic                           hodo_rel_takes_new;
+  logic                           hodo_tbl_takes_new;
+
   tct_csr u_csr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -144,7 +192,79 @@ module tct_commit_check
       .o_mon_read      ()
   );
 
-`ifdef TCT_COMMIT_TRIG
+  // Give the halves of each evaluated frame in the two cycles after its unit release
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cl_top_r    <= 1'b0;
+      cl_bottom_r <= 1'b0;
+    end else begin
+      cl_top_r    <= unit_rel_valid_r;
+      cl_bottom_r <= cl_top_r;
+    end
+    if (unit_rel_valid_r) begin
+      cl_frame_r <= unit_rel_frame_r - FRAME_W'(EVAL_OFFSET);
+    end
+  end
+
+`ifdef TCT_COMMIT_HODO
+  // The unit sees each release one cycle late, as the link receiver delivers it, and the two
+  // halves of each evaluated frame in the two cycles after that, in release order. Its tables are
+  // written by the register block.
+  tct_hodo u_hodo (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rel_valid     (unit_rel_valid_r),
+      .i_rel_frame     (unit_rel_frame_r),
+      .i_rel_tile      ('0),
+      .i_valid         (cl_top_r || cl_bottom_r),
+      .i_frame         (cl_frame_r),
+      .i_top           (cl_top_r),
+      .i_cluster_valid ('0),
+      .i_cluster       ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(pending),
+      .i_commit_frame  (commit_frame),
+      .i_tbl_we        (tbl_we),
+      .i_tbl_addr      (tbl_addr),
+      .i_tbl_wdata     (tbl_wdata),
+      .i_tbl_raddr     (tbl_raddr),
+      .o_tbl_rdata     (hodo_tbl_rdata),
+      .o_valid         (hodo_valid),
+      .o_frame         (hodo_frame),
+      .o_top           (hodo_top),
+      .o_cluster_valid (hodo_cluster_valid),
+      .o_cluster       (hodo_cluster),
+      .o_flags         (hodo_flags),
+      .o_layer         (hodo_layer)
+  );
+`endif
+
+`ifdef TCT_COMMIT_MULT_CALIB
+  // The unit takes the same release and halves as the hodoscope unit
+  tct_mult_calib u_mc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rel_valid     (unit_rel_valid_r),
+      .i_rel_frame     (unit_rel_frame_r),
+      .i_rel_aux       ('0),
+      .i_rel_err       (1'b0),
+      .i_valid         (cl_top_r || cl_bottom_r),
+      .i_frame         (cl_frame_r),
+      .i_top           (cl_top_r),
+      .i_cluster_valid ('0),
+      .i_cluster       ('0),
+      .i_layer         ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(pending),
+      .i_commit_frame  (commit_frame),
+      .o_valid         (mc_valid),
+      .o_frame         (mc_frame),
+      .o_mult_fire     (mc_mult_fire),
+      .o_mult_rec      (mc_mult_rec),
+      .o_calib_fire    (mc_calib_fire),
+      .o_calib_rec     (mc_calib_rec)
+  );
+`elsif TCT_COMMIT_TRIG
   // The trigger output unit takes the releases of the timebase directly
   tct_trig_out u_trig (
       .i_clk           (i_clk),
@@ -183,6 +303,7 @@ module tct_commit_check
       .o_source        (trig_source),
       .o_mon_rdata     (trig_mon_rdata)
   );
+`elsif TCT_COMMIT_HODO
 `else
   // The seed finder sees each release one cycle late, as the link receiver delivers it
   tct_seed u_seed (
@@ -286,7 +407,79 @@ module tct_commit_check
     end
   end
 
-`ifdef TCT_COMMIT_TRIG
+`ifdef TCT_COMMIT_HODO
+  // Model the configuration of each release and the tables of each evaluated frame. Both take the
+  // committed values from frame C on.
+  assign hodo_rel_takes_new = hodo_rel_waiting_r && frame_reached(unit_rel_frame_r, commit_frame);
+  assign hodo_tbl_takes_new = hodo_tbl_waiting_r && frame_reached(cl_frame_r, commit_frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hodo_rel_waiting_r <= 1'b0;
+      hodo_tbl_waiting_r <= 1'b0;
+      hodo_rel_model_r   <= CFG_RESET.hodo;
+      hodo_match_model_r <= '0;
+      hodo_range_model_r <= '0;
+    end else begin
+      if (pending && !pending_r) begin
+        hodo_rel_waiting_r <= 1'b1;
+        hodo_tbl_waiting_r <= 1'b1;
+      end else begin
+        if (unit_rel_valid_r && hodo_rel_takes_new) begin
+          hodo_rel_waiting_r <= 1'b0;
+          hodo_rel_model_r   <= cfg.hodo;
+        end
+        if ((cl_top_r || cl_bottom_r) && hodo_tbl_takes_new) begin
+          hodo_tbl_waiting_r <= 1'b0;
+          hodo_match_model_r <= u_hodo.match_shadow_r;
+          hodo_range_model_r <= u_hodo.range_shadow_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hodo_match_expected_r <= hodo_tbl_takes_new ? u_hodo.match_shadow_r : hodo_match_model_r;
+    hodo_range_expected_r <= hodo_tbl_takes_new ? u_hodo.range_shadow_r : hodo_range_model_r;
+  end
+`elsif TCT_COMMIT_MULT_CALIB
+  // Model the configuration of each release and of each evaluated frame. Both sides take the
+  // committed configuration from frame C on.
+  assign mc_cl_new = '{
+          mult: cfg.mult,
+          hodo_top_enable: cfg.calib.hodo_top_enable,
+          hodo_bottom_enable: cfg.calib.hodo_bottom_enable
+      };
+  assign mc_rel_takes_new = mc_rel_waiting_r && frame_reached(unit_rel_frame_r, commit_frame);
+  assign mc_cl_takes_new = mc_cl_waiting_r && frame_reached(cl_frame_r, commit_frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mc_rel_waiting_r <= 1'b0;
+      mc_cl_waiting_r <= 1'b0;
+      mc_rel_model_r <= CFG_RESET.calib;
+      mc_cl_model_r <= '{
+          mult: CFG_RESET.mult,
+          hodo_top_enable: CFG_RESET.calib.hodo_top_enable,
+          hodo_bottom_enable: CFG_RESET.calib.hodo_bottom_enable
+      };
+    end else begin
+      if (pending && !pending_r) begin
+        mc_rel_waiting_r <= 1'b1;
+        mc_cl_waiting_r  <= 1'b1;
+      end else begin
+        if (unit_rel_valid_r && mc_rel_takes_new) begin
+          mc_rel_waiting_r <= 1'b0;
+          mc_rel_model_r   <= cfg.calib;
+        end
+        if (cl_top_r && mc_cl_takes_new) begin
+          mc_cl_waiting_r <= 1'b0;
+          mc_cl_model_r   <= mc_cl_new;
+        end
+      end
+    end
+  end
+`elsif TCT_COMMIT_TRIG
   // Model the configuration that each finalized frame must use. The unit finalizes frame P, its
   // pointer, when DUE is set, and frames from C on take the committed configuration.
   assign trig_takes_new = waiting_r && frame_reached(u_trig.ptr_r, commit_frame);
@@ -389,7 +582,101 @@ module tct_commit_check
   a_pending_synced :
   assert property (@(posedge i_clk) !started_r || !pending || synced_r);
 
-`ifdef TCT_COMMIT_TRIG
+`ifdef TCT_COMMIT_HODO
+  // Check that the unit release is the release of the last cycle, and the halves follow it
+  a_hodo_release :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
+      || (unit_rel_frame_r + FRAME_W'(1) == next_r && phase_r && !cl_top_r));
+
+  a_hodo_halves :
+  assert property (@(posedge i_clk) !started_r || ((!cl_top_r || (!phase_r && !cl_bottom_r
+      && cl_frame_r + FRAME_W'(EVAL_OFFSET + 1) == next_r)) && (!cl_bottom_r || phase_r)));
+
+  // Check that each side switches once while its model waits, and holds the model otherwise
+  a_hodo_rel_switch :
+  assert property (@(posedge i_clk) !started_r || (u_hodo.rel_switched_r == (pending_r
+      && !hodo_rel_waiting_r) && u_hodo.rel_active_r == hodo_rel_model_r
+      && (!hodo_rel_waiting_r || (pending && pending_r))));
+
+  a_hodo_tbl_switch :
+  assert property (@(posedge i_clk) !started_r || (u_hodo.tbl_switched_r == (pending_r
+      && !hodo_tbl_waiting_r) && u_hodo.match_active_r == hodo_match_model_r
+      && u_hodo.range_active_r == hodo_range_model_r && (!hodo_tbl_waiting_r
+      || (pending && pending_r))));
+
+  // Check that the model sides wait only until their first frame at or after C
+  a_hodo_rel_waits :
+  assert property (@(posedge i_clk) !started_r || !hodo_rel_waiting_r || next_lag[FRAME_W-1]
+      || next_lag == '0 || unit_rel_valid_r);
+
+  a_hodo_tbl_waits :
+  assert property (@(posedge i_clk) !started_r || !hodo_tbl_waiting_r || next_lag[FRAME_W-1]
+      || next_lag <= FRAME_W'(EVAL_OFFSET) || unit_rel_valid_r || cl_top_r);
+
+  // Every release uses one whole configuration, and every evaluated frame one whole pair of
+  // tables, the new ones from frame C on
+  a_hodo_rel_whole :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
+      || u_hodo.rel_cfg == (hodo_rel_takes_new ? cfg.hodo : hodo_rel_model_r));
+
+  a_hodo_tbl_whole :
+  assert property (@(posedge i_clk) !started_r || !u_hodo.c1_valid_r
+      || (u_hodo.match_active_r == hodo_match_expected_r
+      && u_hodo.range_active_r == hodo_range_expected_r));
+
+  // Both sides have switched by the time the commit ends
+  a_hodo_switched :
+  assert property (@(posedge i_clk) !started_r || !pending_r || pending
+      || !(hodo_rel_waiting_r || hodo_tbl_waiting_r));
+`elsif TCT_COMMIT_MULT_CALIB
+  // Check that the unit release is the release of the last cycle, and the halves follow it
+  a_mc_release :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
+      || (unit_rel_frame_r + FRAME_W'(1) == next_r && phase_r && !cl_top_r));
+
+  a_mc_halves :
+  assert property (@(posedge i_clk) !started_r || ((!cl_top_r || (!phase_r && !cl_bottom_r
+      && cl_frame_r + FRAME_W'(EVAL_OFFSET + 1) == next_r)) && (!cl_bottom_r || phase_r)));
+
+  // Check that each side switches once while its model waits, and holds the model otherwise
+  a_mc_rel_switch :
+  assert property (@(posedge i_clk) !started_r || (u_mc.rel_switched_r == (pending_r
+      && !mc_rel_waiting_r) && u_mc.rel_active_r == mc_rel_model_r && (!mc_rel_waiting_r
+      || (pending && pending_r))));
+
+  a_mc_cl_switch :
+  assert property (@(posedge i_clk) !started_r || (u_mc.cl_switched_r == (pending_r
+      && !mc_cl_waiting_r) && u_mc.cl_active_r == mc_cl_model_r && (!mc_cl_waiting_r
+      || (pending && pending_r))));
+
+  // Check that the model sides wait only until their first frame at or after C, which the unit
+  // sees in the cycle after its release or, for the halves, in the cycle after that
+  a_mc_rel_waits :
+  assert property (@(posedge i_clk) !started_r || !mc_rel_waiting_r || next_lag[FRAME_W-1]
+      || next_lag == '0 || unit_rel_valid_r);
+
+  a_mc_cl_waits :
+  assert property (@(posedge i_clk) !started_r || !mc_cl_waiting_r || next_lag[FRAME_W-1]
+      || next_lag <= FRAME_W'(EVAL_OFFSET) || unit_rel_valid_r || cl_top_r);
+
+  a_mc_rel_done :
+  assert property (@(posedge i_clk) !started_r || mc_rel_waiting_r || !pending || !pending_r
+      || !next_lag[FRAME_W-1]);
+
+  // Every release and every evaluated frame uses one whole configuration, the new one from C on
+  a_mc_rel_whole :
+  assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r
+      || u_mc.rel_cfg == (mc_rel_takes_new ? cfg.calib : mc_rel_model_r));
+
+  a_mc_cl_whole :
+  assert property (@(posedge i_clk) !started_r || !(cl_top_r || cl_bottom_r)
+      || u_mc.cl_cfg == (mc_cl_takes_new ? mc_cl_new : mc_cl_model_r));
+
+  // Both sides have switched by the time the commit ends
+  a_mc_switched :
+  assert property (@(posedge i_clk) !started_r || !pending_r || pending
+      || !(mc_rel_waiting_r || mc_cl_waiting_r));
+`elsif TCT_COMMIT_TRIG
   // Check that releases come one frame at a time, from the sync frame on
   a_trig_started :
   assert property (@(posedge i_clk) !started_r || (u_trig.started_r

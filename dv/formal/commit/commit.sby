@@ -26,8 +26,13 @@
 # layer-match and cluster-X tables looked up for each frame, which the register block
 # writes.
 #
-# Not covered: the singles unit, whose switch also needs its threshold table rebuilt
-# for the commit; the pair unit, whose window buffers hold clusters formed under both
+# single: the singles unit takes the same halves. Its cut fields and its threshold
+# table share one switch, which is proved to fall on the first frame at or after C
+# and on no other frame. That the table rebuilt for the commit is ready by then, and
+# the values of the cut fields, are checked in simulation only (a_table_ready_at_commit
+# in the unit and the top-level tests).
+#
+# Not covered: the pair unit, whose window buffers hold clusters formed under both
 # configurations; the readout, which stages the switch until frame C reaches its ring;
 # the histograms; and the link receiver's calibration tables, which switch per link at
 # the first in-time record of frame C. Their switches are checked in simulation only.
@@ -37,6 +42,7 @@ seed
 trig
 mult_calib
 hodo
+single
 
 [options]
 mode prove
@@ -51,6 +57,7 @@ seed: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow
 trig: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_TRIG tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_trig_ring.sv tct_trig_out.sv tct_commit_check.sv --top tct_commit_check
 mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
 hodo: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HODO tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hodo.sv tct_commit_check.sv --top tct_commit_check
+single: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_SINGLE tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_pde_table.sv tct_single.sv tct_commit_check.sv --top tct_commit_check
 prep -top tct_commit_check
 trig: memory_map
 trig: opt -fast
@@ -61,6 +68,9 @@ mult_calib: opt_clean -purge
 hodo: memory_map
 hodo: opt -fast
 hodo: opt_clean -purge
+single: memory_map
+single: opt -fast
+single: opt_clean -purge
 
 [files]
 ../../../rtl/tct_pkg.sv
@@ -78,4 +88,6 @@ hodo: opt_clean -purge
 ../../../rtl/tct_trig_out.sv
 ../../../rtl/tct_mult_calib.sv
 ../../../rtl/tct_hodo.sv
+../../../rtl/tct_pde_table.sv
+../../../rtl/tct_single.sv
 tct_commit_check.sv

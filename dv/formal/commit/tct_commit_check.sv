@@ -146,6 +146,15 @@ module tct_commit_check
   logic                           hodo_rel_takes_new;
   logic                           hodo_tbl_takes_new;
 
+  // Singles unit
+  logic                           single_valid;
+  frame_t                         single_frame;
+  logic                           single_top;
+  logic        [ NUM_SINGLES-1:0] single_fire;
+  record_t     [ NUM_SINGLES-1:0] single_record;
+  logic                           single_waiting_r;
+  logic                           single_takes_new;
+
   tct_csr u_csr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -239,6 +248,28 @@ module tct_commit_check
   );
 `endif
 
+`ifdef TCT_COMMIT_SINGLE
+  // The unit takes the same halves as the hodoscope unit
+  tct_single u_single (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (cl_top_r || cl_bottom_r),
+      .i_frame         (cl_frame_r),
+      .i_top           (cl_top_r),
+      .i_cluster_valid ('0),
+      .i_cluster       ('0),
+      .i_hodo          ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(pending),
+      .i_commit_frame  (commit_frame),
+      .o_valid         (single_valid),
+      .o_frame         (single_frame),
+      .o_top           (single_top),
+      .o_fire          (single_fire),
+      .o_record        (single_record)
+  );
+`endif
+
 `ifdef TCT_COMMIT_MULT_CALIB
   // The unit takes the same release and halves as the hodoscope unit
   tct_mult_calib u_mc (
@@ -304,6 +335,7 @@ module tct_commit_check
       .o_mon_rdata     (trig_mon_rdata)
   );
 `elsif TCT_COMMIT_HODO
+`elsif TCT_COMMIT_SINGLE
 `else
   // The seed finder sees each release one cycle late, as the link receiver delivers it
   tct_seed u_seed (
@@ -407,7 +439,20 @@ module tct_commit_check
     end
   end
 
-`ifdef TCT_COMMIT_HODO
+`ifdef TCT_COMMIT_SINGLE
+  // Model the switch point, the first frame at or after C
+  assign single_takes_new = single_waiting_r && frame_reached(cl_frame_r, commit_frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      single_waiting_r <= 1'b0;
+    end else if (pending && !pending_r) begin
+      single_waiting_r <= 1'b1;
+    end else if ((cl_top_r || cl_bottom_r) && single_takes_new) begin
+      single_waiting_r <= 1'b0;
+    end
+  end
+`elsif TCT_COMMIT_HODO
   // Model the configuration of each release and the tables of each evaluated frame. Both take the
   // committed values from frame C on.
   assign hodo_rel_takes_new = hodo_rel_waiting_r && frame_reached(unit_rel_frame_r, commit_frame);
@@ -582,7 +627,32 @@ module tct_commit_check
   a_pending_synced :
   assert property (@(posedge i_clk) !started_r || !pending || synced_r);
 
-`ifdef TCT_COMMIT_HODO
+`ifdef TCT_COMMIT_SINGLE
+  // Check that the halves follow the unit release
+  a_single_halves :
+  assert property (@(posedge i_clk) !started_r || ((!cl_top_r || (!phase_r && !cl_bottom_r
+      && cl_frame_r + FRAME_W'(EVAL_OFFSET + 1) == next_r)) && (!cl_bottom_r || phase_r)
+      && (!unit_rel_valid_r || !cl_top_r)));
+
+  // Check that the unit switches once while the model waits
+  a_single_switched_flag :
+  assert property (@(posedge i_clk) !started_r || (u_single.switched_r == (pending_r
+      && !single_waiting_r) && (!single_waiting_r || (pending && pending_r))));
+
+  a_single_waits :
+  assert property (@(posedge i_clk) !started_r || !single_waiting_r || next_lag[FRAME_W-1]
+      || next_lag <= FRAME_W'(EVAL_OFFSET) || unit_rel_valid_r || cl_top_r);
+
+  // The cut fields and the threshold table, which share the switch, change at the first frame at
+  // or after C and at no other frame
+  a_single_switch_point :
+  assert property (@(posedge i_clk) !started_r || !(cl_top_r || cl_bottom_r)
+      || u_single.switch_now == single_takes_new);
+
+  // The unit has switched by the time the commit ends
+  a_single_switched :
+  assert property (@(posedge i_clk) !started_r || !pending_r || pending || !single_waiting_r);
+`elsif TCT_COMMIT_HODO
   // Check that the unit release is the release of the last cycle, and the halves follow it
   a_hodo_release :
   assert property (@(posedge i_clk) !started_r || !unit_rel_valid_r

@@ -221,7 +221,7 @@ module tct_trig_out_check
       && (!expected_valid || (trig_frame == expected_frame && trig_late == late_mode))));
 `endif
 
-  // Induction invariants, proved with the property. SPAN counts the frames released after S and
+  // Induction invariants, proved in every task. SPAN counts the frames released after S and
   // saturates with the elapsed count.
   assign first_cycle = (elapsed_r == '0) && !phase_r;
   assign span = elapsed_r - ELAPSED_W'(align_delay_r) - ELAPSED_W'(!phase_r);

@@ -13,9 +13,10 @@
 #
 # trig: the trigger output unit takes the releases directly. Every frame that it
 # finalizes uses the map, the prescale factors, the latency and the prescaler restart
-# of one configuration. Its sources are tied to zero. Releases do not skip, so a
-# commit that lowers ALIGN_DELAY is not covered, because the finalize pointer then
-# catches up over several cycles and bounding it needs invariants not written here.
+# of one configuration. Its sources are tied to zero. Releases skip up to 80 frames
+# once per commit, at the release after the release of frame C, as a lowered
+# ALIGN_DELAY does. The seed form, a skip at every other release, lets the finalize
+# pointer fall behind without bound, which the timebase never does.
 #
 # mult_calib and hodo: the releases skip as in seed. Each unit sees each release one
 # cycle late and the two halves of its evaluated frame (the released frame less 4) in

@@ -97,6 +97,7 @@ module tct_commit_check
   logic                                     trig_takes_new;
   frame_t                                   trig_lag;
   frame_t                                   trig_since_commit;
+  frame_t                                   trig_behind;
 
   // Multiplicity and calibration unit
   localparam cfg_t CFG_RESET = cfg_reset();
@@ -389,7 +390,10 @@ module tct_commit_check
   assign rel_lag   = rel_frame - commit_frame;
   assign rel_valid = synced_r && !phase_r && i_release;
 `ifdef TCT_COMMIT_TRIG
-  assign rel_frame = next_r;
+  // A lowered ALIGN_DELAY skips frames once, at the release after the release of frame C
+  assign rel_frame = next_r + ((pending && skip_allowed_r && u_csr.reached_r
+      && u_csr.hold_count_r == '0)
+      ? FRAME_W'(i_skip) : '0);
 `else
   assign rel_frame = next_r + (skip_allowed_r ? FRAME_W'(i_skip) : '0);
 `endif
@@ -591,6 +595,7 @@ module tct_commit_check
 `ifdef TCT_COMMIT_TRIG
   assign trig_lag = u_trig.rel_last_r - u_trig.ptr_r;
   assign trig_since_commit = u_trig.ptr_r - commit_frame;
+  assign trig_behind = trig_lag - FRAME_W'(WORD_READY_FRAMES - 1);
 `endif
   assign shadow_write_kind = u_csr.write_r && (4'(u_csr.kind_r) == KIND_SHADOW
       || 4'(u_csr.kind_r) == KIND_TABLE);
@@ -757,8 +762,18 @@ module tct_commit_check
   // Check that the pointer trails the last release by 29 frames, or stays at the sync frame
   a_trig_pointer :
   assert property (@(posedge i_clk) !started_r || !u_trig.started_r
-      || (trig_lag <= FRAME_W'(WORD_READY_FRAMES - 1) && (trig_lag == FRAME_W'(WORD_READY_FRAMES - 1)
-      || u_trig.ptr_r == sync_frame_r)));
+      || trig_lag == FRAME_W'(WORD_READY_FRAMES - 1) || (trig_lag < FRAME_W'(WORD_READY_FRAMES - 1)
+      && u_trig.ptr_r == sync_frame_r) || (trig_lag > FRAME_W'(WORD_READY_FRAMES - 1)
+      && trig_behind <= FRAME_W'(SKIP_MAX)));
+
+  // Check that after the skip the pointer catches up by at least one frame per release, and has
+  // caught up before the next commit reaches its frame C
+  a_trig_catch_up :
+  assert property (@(posedge i_clk) !started_r || !u_trig.started_r
+      || trig_lag <= FRAME_W'(WORD_READY_FRAMES - 1) || (pending && u_csr.reached_r
+      ? (u_csr.hold_count_r != '0 && trig_behind + FRAME_W'(u_csr.hold_count_r)
+      <= FRAME_W'(SKIP_MAX + 1)) : pending ? (next_lag[FRAME_W-1] && trig_behind <= -next_lag)
+      : trig_behind <= FRAME_W'(SKIP_MAX + 1 - COMMIT_HOLD)));
 
   // Check that the switch is armed exactly while a pending commit has reached the pointer
   a_trig_armed :
@@ -778,14 +793,25 @@ module tct_commit_check
   // Check that the pointer stays within the window of the commit
   a_trig_near :
   assert property (@(posedge i_clk) !started_r || !pending_r || (trig_since_commit[FRAME_W-1]
-      ? trig_since_commit >= -FRAME_W'(COMMIT_LEAD + WORD_READY_FRAMES)
-      : (trig_since_commit <= FRAME_W'(COMMIT_HOLD) && (trig_since_commit == '0
+      ? trig_since_commit >= -FRAME_W'(COMMIT_LEAD + WORD_READY_FRAMES + SKIP_MAX)
+      : (trig_since_commit <= FRAME_W'(COMMIT_HOLD + SKIP_MAX) && (trig_since_commit == '0
       || u_trig.switched_r || !waiting_r))));
 
-  // Check that the pointer reaches C by the 30th release after C
+  // Check that releases after C advance by one frame each, and by up to 81 once
+  a_trig_release_bound :
+  assert property (@(posedge i_clk) !started_r || !pending || !u_csr.reached_r
+      || (u_csr.hold_count_r == '0 ? next_lag == FRAME_W'(1)
+      : next_lag <= FRAME_W'(u_csr.hold_count_r) + FRAME_W'(SKIP_MAX + 1)));
+
+  // Check that the pointer advances at least one frame per release after C, so that it reaches C
+  // by the 30th release after C
   a_trig_progress :
   assert property (@(posedge i_clk) !started_r || !pending || !u_csr.reached_r
-      || next_r == commit_frame + FRAME_W'(u_csr.hold_count_r) + FRAME_W'(1));
+      || u_trig.switched_r || !trig_since_commit[FRAME_W-1]
+      || -trig_since_commit + FRAME_W'(u_csr.hold_count_r) <= FRAME_W'(WORD_READY_FRAMES - 1));
+
+  a_trig_commit_start :
+  assert property (@(posedge i_clk) !started_r || !pending || pending_r || !u_csr.reached_r);
 
   // Check that the unit holds the configuration of the model
   a_trig_config :

@@ -33,10 +33,15 @@
 # the values of the cut fields, are checked in simulation only (a_table_ready_at_commit
 # in the unit and the top-level tests).
 #
+# hist: the histogram unit takes the same halves, bins every cluster under both
+# settings and lets the switch pick one. The switch is proved to fall on the first
+# frame at or after C and on no other frame, with the active settings following the
+# model.
+#
 # Not covered: the pair unit, whose window buffers hold clusters formed under both
 # configurations; the readout, which stages the switch until frame C reaches its ring;
-# the histograms; and the link receiver's calibration tables, which switch per link at
-# the first in-time record of frame C. Their switches are checked in simulation only.
+# and the link receiver's calibration tables, which switch per link at the first
+# in-time record of frame C. Their switches are checked in simulation only.
 
 [tasks]
 seed
@@ -44,6 +49,7 @@ trig
 mult_calib
 hodo
 single
+hist
 
 [options]
 mode prove
@@ -59,6 +65,7 @@ trig: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_TRIG tct_pkg.sv tct_ram_1p.sv t
 mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
 hodo: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HODO tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hodo.sv tct_commit_check.sv --top tct_commit_check
 single: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_SINGLE tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_pde_table.sv tct_single.sv tct_commit_check.sv --top tct_commit_check
+hist: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HIST tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hist_bank.sv tct_hist.sv tct_commit_check.sv --top tct_commit_check
 prep -top tct_commit_check
 trig: memory_map
 trig: opt -fast
@@ -72,6 +79,9 @@ hodo: opt_clean -purge
 single: memory_map
 single: opt -fast
 single: opt_clean -purge
+hist: memory_map
+hist: opt -fast
+hist: opt_clean -purge
 
 [files]
 ../../../rtl/tct_pkg.sv
@@ -91,4 +101,6 @@ single: opt_clean -purge
 ../../../rtl/tct_hodo.sv
 ../../../rtl/tct_pde_table.sv
 ../../../rtl/tct_single.sv
+../../../rtl/tct_hist_bank.sv
+../../../rtl/tct_hist.sv
 tct_commit_check.sv

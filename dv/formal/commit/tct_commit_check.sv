@@ -156,6 +156,12 @@ module tct_commit_check
   logic                           single_waiting_r;
   logic                           single_takes_new;
 
+  // Histogram unit
+  logic        [  APB_DATA_W-1:0] hist_mon_rdata;
+  logic                           hist_waiting_r;
+  cfg_hist_t                      hist_model_r;
+  logic                           hist_takes_new;
+
   tct_csr u_csr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -249,6 +255,25 @@ module tct_commit_check
   );
 `endif
 
+`ifdef TCT_COMMIT_HIST
+  // The unit takes the same halves as the hodoscope unit
+  tct_hist u_hist (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (cl_top_r || cl_bottom_r),
+      .i_frame         (cl_frame_r),
+      .i_cluster_valid ('0),
+      .i_cluster       ('0),
+      .i_cfg           (cfg),
+      .i_commit_pending(pending),
+      .i_commit_frame  (commit_frame),
+      .i_mon_clear     (mon_clear),
+      .i_mon_read      (1'b0),
+      .i_mon_addr      (mon_addr),
+      .o_mon_rdata     (hist_mon_rdata)
+  );
+`endif
+
 `ifdef TCT_COMMIT_SINGLE
   // The unit takes the same halves as the hodoscope unit
   tct_single u_single (
@@ -337,6 +362,7 @@ module tct_commit_check
   );
 `elsif TCT_COMMIT_HODO
 `elsif TCT_COMMIT_SINGLE
+`elsif TCT_COMMIT_HIST
 `else
   // The seed finder sees each release one cycle late, as the link receiver delivers it
   tct_seed u_seed (
@@ -443,7 +469,22 @@ module tct_commit_check
     end
   end
 
-`ifdef TCT_COMMIT_SINGLE
+`ifdef TCT_COMMIT_HIST
+  // Model the settings of each evaluated frame, the committed ones from frame C on
+  assign hist_takes_new = hist_waiting_r && frame_reached(cl_frame_r, commit_frame);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_waiting_r <= 1'b0;
+      hist_model_r   <= CFG_RESET.hist;
+    end else if (pending && !pending_r) begin
+      hist_waiting_r <= 1'b1;
+    end else if ((cl_top_r || cl_bottom_r) && hist_takes_new) begin
+      hist_waiting_r <= 1'b0;
+      hist_model_r   <= cfg.hist;
+    end
+  end
+`elsif TCT_COMMIT_SINGLE
   // Model the switch point, the first frame at or after C
   assign single_takes_new = single_waiting_r && frame_reached(cl_frame_r, commit_frame);
 
@@ -632,7 +673,33 @@ module tct_commit_check
   a_pending_synced :
   assert property (@(posedge i_clk) !started_r || !pending || synced_r);
 
-`ifdef TCT_COMMIT_SINGLE
+`ifdef TCT_COMMIT_HIST
+  // Check that the halves follow the unit release
+  a_hist_halves :
+  assert property (@(posedge i_clk) !started_r || ((!cl_top_r || (!phase_r && !cl_bottom_r
+      && cl_frame_r + FRAME_W'(EVAL_OFFSET + 1) == next_r)) && (!cl_bottom_r || phase_r)
+      && (!unit_rel_valid_r || !cl_top_r)));
+
+  // Check that the unit switches once while the model waits, and holds the model otherwise
+  a_hist_switched_flag :
+  assert property (@(posedge i_clk) !started_r || (u_hist.switched_r == (pending_r
+      && !hist_waiting_r) && u_hist.active_r == hist_model_r && (!hist_waiting_r
+      || (pending && pending_r))));
+
+  a_hist_waits :
+  assert property (@(posedge i_clk) !started_r || !hist_waiting_r || next_lag[FRAME_W-1]
+      || next_lag <= FRAME_W'(EVAL_OFFSET) || unit_rel_valid_r || cl_top_r);
+
+  // Both settings are binned, and the switch picks the committed ones from the first frame at or
+  // after C on and at no other frame
+  a_hist_switch_point :
+  assert property (@(posedge i_clk) !started_r || !(cl_top_r || cl_bottom_r)
+      || u_hist.switch_now == hist_takes_new);
+
+  // The unit has switched by the time the commit ends
+  a_hist_switched :
+  assert property (@(posedge i_clk) !started_r || !pending_r || pending || !hist_waiting_r);
+`elsif TCT_COMMIT_SINGLE
   // Check that the halves follow the unit release
   a_single_halves :
   assert property (@(posedge i_clk) !started_r || ((!cl_top_r || (!phase_r && !cl_bottom_r

@@ -1,0 +1,47 @@
+// Histogram commit checks
+
+module tct_commit_hist_sva
+  import tct_pkg::*;
+(
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input logic   i_valid,
+    input frame_t i_frame,
+    input logic   i_commit_pending,
+    input frame_t i_commit_frame,
+    input logic   switched_r,
+    input logic   switch_now
+);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Frames before C keep the old settings, and C and later take the committed ones
+  a_hist_before_commit :
+  assert property (i_valid && i_commit_pending && !frame_reached(
+      i_frame, i_commit_frame
+  ) |-> !switched_r && !switch_now);
+
+  a_hist_from_commit :
+  assert property (i_valid && i_commit_pending && frame_reached(
+      i_frame, i_commit_frame
+  ) |-> switched_r || switch_now);
+
+  // The unit has switched by the time the commit ends
+  a_hist_switched :
+  assert property ($fell(i_commit_pending) |-> switched_r);
+
+endmodule
+
+bind tct_hist tct_commit_hist_sva u_commit_hist_sva (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (i_valid),
+    .i_frame         (i_frame),
+    .i_commit_pending(i_commit_pending),
+    .i_commit_frame  (i_commit_frame),
+    .switched_r      (switched_r),
+    .switch_now      (switch_now)
+);

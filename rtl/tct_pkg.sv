@@ -15,6 +15,7 @@ package tct_pkg;
   localparam int HIST_BINS = 16;
   localparam int LATENCY_MIN = 4;
   localparam int LATENCY_MAX = 8;
+  localparam int ROW_WORDS = 32;
 `elsif TCT_BUILD_SMALL
   localparam int COLS = 24;
   localparam int ROWS = 8;
@@ -28,6 +29,7 @@ package tct_pkg;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
+  localparam int ROW_WORDS = 32;
 `else
   localparam int COLS = 62;
   localparam int ROWS = 16;
@@ -41,6 +43,7 @@ package tct_pkg;
   localparam int HIST_BINS = 256;
   localparam int LATENCY_MIN = 16;
   localparam int LATENCY_MAX = 1024;
+  localparam int ROW_WORDS = 40;
 `endif
 
   // Derived sizes
@@ -78,6 +81,9 @@ package tct_pkg;
   localparam int RESET_SYNC_STAGES = 2;
   localparam int RESET_TREE_STAGES = 2;
   localparam int RESET_PIN_DELAY = RESET_SYNC_STAGES + RESET_TREE_STAGES;
+  localparam int RESET_GROUP_LINKS = 5;
+  localparam int RESET_LINK_GROUPS = (NUM_LINKS + RESET_GROUP_LINKS - 1) / RESET_GROUP_LINKS;
+  localparam int RESET_HIST_BANKS = 2;
 
   // Link receiver pipeline, in cycles from the port to the buffer write
   localparam int LINK_WRITE_CYCLES = 10;
@@ -147,13 +153,33 @@ package tct_pkg;
   localparam int PULSER_W = 32;
   localparam int HIST_SHIFT_W = 4;
   localparam int HIST_BIN_W = (HIST_BINS > 1) ? $clog2(HIST_BINS) : 1;
-  localparam int ROW_WORDS = 32;
   localparam int RING_WORDS = INDEX_FRAMES * ROW_WORDS;
 
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [E_W-1:0] energy_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [RECORD_W-1:0] record_t;
+
+  // Reset of each unit and array, low in reset
+  typedef struct packed {
+    logic                         timebase;
+    logic                         link_rx;
+    logic [RESET_LINK_GROUPS-1:0] link_group;
+    logic                         seed;
+    logic                         seed_history;
+    logic                         compact;
+    logic                         position;
+    logic                         hodo;
+    logic                         single;
+    logic                         pair;
+    logic                         mult_calib;
+    logic                         hist;
+    logic [RESET_HIST_BANKS-1:0]  hist_bank;
+    logic                         trig_out;
+    logic                         readout;
+    logic                         csr;
+    logic                         ports;
+  } reset_t;
 
   // Link record
   typedef enum logic [KIND_W-1:0] {
@@ -306,35 +332,6 @@ package tct_pkg;
     word[15:0] = frame;
     return word;
   endfunction
-
-  // Shift a signed value right and saturate it to a record field
-  function automatic logic [13:0] position_field(input logic signed [XY_W-1:0] value);
-    logic signed [XY_W-1:0] shifted;
-    shifted = value >>> 2;
-    if (shifted > XY_W'(8191)) begin
-      return 14'h1FFF;
-    end
-    if (shifted < -XY_W'(8192)) begin
-      return 14'h2000;
-    end
-    return shifted[13:0];
-  endfunction
-
-  // Position record, following its cluster record
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_t position_record(input position_t position);
-    record_t word;
-    logic [RADIUS_W-1:0] radius;
-    radius = position.radius >> 2;
-    word = '0;
-    word[63:55] = TYPE_POSITION;
-    word[54:41] = position_field(position.x);
-    word[40:27] = position_field(position.y);
-    word[26:14] = (radius > RADIUS_W'(8191)) ? 13'h1FFF : radius[12:0];
-    word[13:0] = position_field(XY_W'(position.angle));
-    return word;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Position records, each pair following its cluster record
   /* verilator lint_off UNUSEDSIGNAL */

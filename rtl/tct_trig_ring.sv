@@ -224,7 +224,9 @@ module tct_trig_ring
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // The ring has one port, and the queue never fills
   a_ring_one_access :

@@ -260,6 +260,7 @@ module tct_commit_check
   tct_hist u_hist (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_bank_rst_n    ({RESET_HIST_BANKS{i_rst_n}}),
       .i_valid         (cl_top_r || cl_bottom_r),
       .i_frame         (cl_frame_r),
       .i_cluster_valid ('0),

@@ -16,7 +16,9 @@ module tct_commit_hist_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Frames before C keep the old settings, and C and later take the committed ones
   a_hist_before_commit :

@@ -28,7 +28,9 @@ module tct_commit_mc_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Releases before C use the old configuration whole, and C and later the committed one
   a_mc_rel_before_commit :

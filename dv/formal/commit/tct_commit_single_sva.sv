@@ -16,7 +16,9 @@ module tct_commit_single_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Frames before C keep the old cut fields and table, and C and later take the committed ones
   a_single_before_commit :

@@ -20,7 +20,9 @@ module tct_commit_trig_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
 
   // Frames before C use the old configuration whole
   a_trig_before_commit :

@@ -45,6 +45,25 @@ RANDOM_START.pair := tct_pair tct_pair_edist tct_pair_judge
 
 TEST_NAMES := $(notdir $(TESTS))
 
+# Layouts of make pnr, one NAME:BUILD:TOP:RESET[:UTILIZATION] a line, each unit of the formal build
+# alone. Units with many ports for their logic take a lower utilization, so that every pin finds a slot.
+PNR_LAYOUTS += timebase:formal:tct_timebase:i_rst_n:20
+PNR_LAYOUTS += link_rx:formal:tct_link_rx:i_rst_n
+PNR_LAYOUTS += seed:formal:tct_seed:i_rst_n
+PNR_LAYOUTS += compact:formal:tct_compact:i_rst_n
+PNR_LAYOUTS += position:formal:tct_position:i_rst_n
+PNR_LAYOUTS += hodo:formal:tct_hodo:i_rst_n
+PNR_LAYOUTS += single:formal:tct_single:i_rst_n
+PNR_LAYOUTS += pair:formal:tct_pair:i_rst_n
+PNR_LAYOUTS += mult_calib:formal:tct_mult_calib:i_rst_n
+PNR_LAYOUTS += trig_out:formal:tct_trig_out:i_rst_n
+PNR_LAYOUTS += readout:formal:tct_readout:i_rst_n
+PNR_LAYOUTS += csr:formal:tct_csr:i_rst_n
+PNR_LAYOUTS += hist:formal:tct_hist:i_rst_n
+
+include tools/pnr.mk
+include tools/gate.mk
+
 # Tests that fail and are listed as known issues, one name and its reason a line
 KNOWN_FAILURES_FILE := dv/tests/known_failures.txt
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' $(KNOWN_FAILURES_FILE) 2>/dev/null | awk 'NF { print $$1 }')

@@ -295,11 +295,14 @@ module tb_top;
   int late_after_close = -1;
   int late_measured = 0;
 
+  // A netlist keeps no unit hierarchy, so a gate-level run measures no release cycles
   always @(posedge clk) begin
     int frame;
+`ifndef TCT_GATE_LEVEL
     if (rst_n && u_dut.u_timebase.o_rel_valid) begin
       release_cycle[int'(u_dut.u_timebase.o_rel_frame)] = cycle;
     end
+`endif
     if (rst_n && trig_valid && trig_late) begin
       frame = int'(trig_frame);
       if (release_cycle.exists(frame) && release_cycle.exists((frame + 4) % 65536)) begin

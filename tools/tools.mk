@@ -1,6 +1,6 @@
 # Tool commands
 
-TOOL_COMMANDS := verilator slang verible-verilog-format gatesyn poppy
+TOOL_COMMANDS := verilator slang verible-verilog-format gatesyn poppy laypnr eqcheck
 
 # Lint, $(call lint_verilator,TOP,LISTS,WAIVERS) and $(call lint_slang,TOP,LISTS)
 lint_verilator = verilator --lint-only -Wall --top-module $(1) $(addprefix -F ,$(2)) $(3)

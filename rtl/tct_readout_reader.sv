@@ -493,7 +493,8 @@ module tct_readout_reader
   );
 
   assign o_axis_tdata = out_pop_data[RECORD_W-1:0];
-  assign o_axis_tlast = out_pop_data[RECORD_W];
+  // Hold tlast low between words, because the buffer data behind it is not reset
+  assign o_axis_tlast = o_axis_tvalid && out_pop_data[RECORD_W];
   assign o_event_done = (state_r == ST_TRAILER) && out_space;
   assign o_event_flagged = event_trunc_r || event_lost_r;
 

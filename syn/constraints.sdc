@@ -23,3 +23,5 @@ set_input_delay -clock i_clk -min $input_delay_min $data_inputs
 set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
 set_load $output_load [all_outputs]
+
+# No false or multicycle path is set, so every port and register path is timed at the full period.

@@ -46,7 +46,8 @@ RANDOM_START.pair := tct_pair tct_pair_edist tct_pair_judge
 TEST_NAMES := $(notdir $(TESTS))
 
 # Layouts of make pnr, one NAME:BUILD:TOP:RESET[:UTILIZATION] a line, each unit of the formal build
-# alone. Units with many ports for their logic take a lower utilization, so that every pin finds a slot.
+# alone. A unit with many ports for its logic, or a macro taller than a square core would be, takes a
+# lower utilization, so that every pin and macro finds room.
 PNR_LAYOUTS += timebase:formal:tct_timebase:i_rst_n:20
 PNR_LAYOUTS += link_rx:formal:tct_link_rx:i_rst_n
 PNR_LAYOUTS += seed:formal:tct_seed:i_rst_n
@@ -63,8 +64,8 @@ PNR_LAYOUTS += hist:formal:tct_hist:i_rst_n
 
 # Units that hold macros at full size, from the small build, whose rings and histogram bins match the
 # large build
-PNR_LAYOUTS += ring_macros:small:tct_readout_ring:i_rst_n
-PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n
+PNR_LAYOUTS += ring_macros:small:tct_readout_ring:i_rst_n:70
+PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n:35
 PNR_LAYOUTS += hist_macros:small:tct_hist:i_rst_n
 
 include tools/pnr.mk

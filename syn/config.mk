@@ -10,7 +10,7 @@ export DESIGN_NICKNAME = thame
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(abspath $(PNR_SYN_DIR)constraints.sdc)
 
-# Two corners, slow for setup and fast for hold, both timed at every stage
+# Slow (WC) and fast (BC) corners, each timed for setup and hold
 export CORNER = WC
 export CORNERS = WC BC
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -19,7 +19,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
-# Floorplan, sparser for units whose ports outnumber the pin slots of a dense core
+# Floorplan, with the utilization of the layout list where a unit's pins or macros need another
 export CORE_UTILIZATION = $(if $(PNR_UTILIZATION),$(PNR_UTILIZATION),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1

@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from build import (  # noqa: E402
-    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, TRIG_BITS,
+    BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, RESET_PIN_DELAY, TRIG_BITS,
     WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
     mask_words, single_record, trailer_word, TYPE_CLUSTER)
 from clusters import compact, find_seeds, single_decisions  # noqa: E402
@@ -20,7 +20,7 @@ import hodo  # noqa: E402
 from hist import Histograms  # noqa: E402
 from multcalib import MultCalib  # noqa: E402
 from pair import PairCluster, evaluate_pairs  # noqa: E402
-from position import cluster_position, position_record  # noqa: E402
+from position import cluster_position, float_position, position_records  # noqa: E402
 import regs  # noqa: E402
 from regs import Counters, RegisterMap, Settings  # noqa: E402
 
@@ -135,6 +135,7 @@ class Model:
         self.trig_schedule = {}
         self.ring_position = 0
         self.ring_frames = {}
+        self.float_positions = {}
         self.written_order = []
         self.queue = []
         self.drops = []
@@ -179,23 +180,34 @@ class Model:
         for cycle, link, word in stim.links:
             links_by_cycle.setdefault(cycle, []).append((link, word))
         self.links_by_cycle = links_by_cycle
-        reset_end = 0
         sync_by_cycle = {cycle: frame for cycle, frame in stim.sync}
         l1a_by_cycle = {}
         for cycle, frame in stim.l1a:
             l1a_by_cycle.setdefault(cycle, []).append(frame)
-        reset_cycles = set()
+
+        # The block follows the pin RESET_PIN_DELAY cycles late, the initial reset included
+        reset_end = RESET_PIN_DELAY
+        reset_cycles = set(range(RESET_PIN_DELAY))
         reset_starts = {}
         for start, length in stim.resets:
-            reset_starts[start] = length
-            reset_cycles.update(range(start, start + length))
+            reset_starts[start + RESET_PIN_DELAY] = length
+            reset_cycles.update(range(start + RESET_PIN_DELAY, start + RESET_PIN_DELAY + length))
         transfers = list(stim.apb)
+        setup_at = {}
         for transfer in transfers:
-            if {transfer.cycle, transfer.cycle + 1} & reset_cycles:
+            setup = transfer.cycle
+            if setup in reset_cycles:
+                # Held with PREADY low, then run as if set up in the first cycle after reset
+                while setup in reset_cycles:
+                    setup += 1
+            elif setup + 1 in reset_cycles:
                 raise AmbiguousStimulus(f"APB transfer in cycle {transfer.cycle} meets a reset")
+            if setup in setup_at:
+                raise AmbiguousStimulus(f"two APB transfers set up in cycle {setup}")
+            setup_at[setup] = transfer
         final = Transfer(stim.cycles, True, regs.MON_CTRL, 1)
         transfers.append(final)
-        setup_at = {t.cycle: t for t in transfers}
+        setup_at[final.cycle] = final
         self.final_snapshot = None
         end = stim.cycles + 16 + 3 * len(self.regmap.counters)
         self.log(f"running {end} cycles")
@@ -506,12 +518,15 @@ class Model:
         return flags
 
     def cluster_records(self, frame, halves):
-        """Cluster records in compact order, each followed by its position record"""
+        """Cluster records in compact order, each followed by its position and polar records"""
         words = []
+        exact = self.float_positions.setdefault(frame, {})
         for top in (1, 0):
             for cluster, pos in zip(halves[top], self.positions[frame][top]):
-                words.append(cluster_record(self.build, cluster))
-                words.append(position_record(pos))
+                word = cluster_record(self.build, cluster)
+                words.append(word)
+                words.extend(position_records(pos))
+                exact[word] = float_position(pos.sx, pos.sy, cluster.energy)
         return words
 
     def single_with_hodo(self, config, cluster, flags):
@@ -570,6 +585,8 @@ class Model:
         if frame not in self.released:
             return
         words = self.pending_records.pop(frame, [])
+        if len(words) > self.build.row_words:
+            raise AssertionError(f"frame {frame} has {len(words)} records, more than one row holds")
         self.ring_frames[frame] = (self.ring_position, words, cycle, True)
         self.written_order.append(frame)
         self.ring_position += len(words)
@@ -624,6 +641,7 @@ class Model:
         frame = accept.frame
         settings = self.settings_for(frame)
         records = []
+        exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):
             entry = self.ring_frames.get(f)
             if entry is None:
@@ -632,11 +650,13 @@ class Model:
             if not entry[3]:
                 accept.lossy = True
             records.extend(entry[1])
+            exact.update(self.float_positions.get(f, {}))
         if frame - settings.before < self.sync_frame:
             accept.lossy = True
         truncated = len(records) > settings.word_limit
         records = records[:settings.word_limit]
         seeds = [cluster_seed_from_record(b, w) for w in records if w >> 55 == TYPE_CLUSTER]
+        accept.float_positions = [(w, exact[w]) for w in records if w >> 55 == TYPE_CLUSTER]
         masks = mask_words(b, seeds)
         accept.number = self.event_number
         self.event_number += 1
@@ -895,6 +915,12 @@ def write_expected(model, folder):
             for word in event.words:
                 handle.write(f"{word:016x}\n")
             handle.write("END\n")
+    with open(os.path.join(folder, "expect_positions.txt"), "w") as handle:
+        handle.write("# event in file order, cluster record, then x, y and radius in mm and the angle in "
+                     "degrees in float64\n")
+        for number, event in enumerate(model.events):
+            for word, values in event.float_positions:
+                handle.write(f"{number} {word:016x} " + " ".join(f"{v:.9f}" for v in values) + "\n")
     with open(os.path.join(folder, "expect_counters.txt"), "w") as handle:
         for address in model.regmap.counters:
             handle.write(f"{address:04x} {model.final_counters[address]:08x}\n")

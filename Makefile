@@ -47,6 +47,32 @@ RANDOM_START.pair := tct_pair tct_pair_edist tct_pair_judge
 
 TEST_NAMES := $(notdir $(TESTS))
 
+# Layouts of make pnr, one NAME:BUILD:TOP:RESET[:UTILIZATION] a line, each unit of the formal build
+# alone. A unit with many ports for its logic, or a macro taller than a square core would be, takes a
+# lower utilization, so that every pin and macro finds room.
+PNR_LAYOUTS += timebase:formal:tct_timebase:i_rst_n:20
+PNR_LAYOUTS += link_rx:formal:tct_link_rx:i_rst_n
+PNR_LAYOUTS += seed:formal:tct_seed:i_rst_n
+PNR_LAYOUTS += compact:formal:tct_compact:i_rst_n
+PNR_LAYOUTS += position:formal:tct_position:i_rst_n
+PNR_LAYOUTS += hodo:formal:tct_hodo:i_rst_n
+PNR_LAYOUTS += single:formal:tct_single:i_rst_n
+PNR_LAYOUTS += pair:formal:tct_pair:i_rst_n
+PNR_LAYOUTS += mult_calib:formal:tct_mult_calib:i_rst_n
+PNR_LAYOUTS += trig_out:formal:tct_trig_out:i_rst_n
+PNR_LAYOUTS += readout:formal:tct_readout:i_rst_n
+PNR_LAYOUTS += csr:formal:tct_csr:i_rst_n
+PNR_LAYOUTS += hist:formal:tct_hist:i_rst_n
+
+# Units that hold macros at full size, from the small build, whose rings and histogram bins match the
+# large build
+PNR_LAYOUTS += ring_macros:small:tct_readout_ring:i_rst_n:70
+PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n:35
+PNR_LAYOUTS += hist_macros:small:tct_hist:i_rst_n
+
+include tools/pnr.mk
+include tools/gate.mk
+
 # Tests that fail and are listed as known issues, one name and its reason a line
 KNOWN_FAILURES_FILE := dv/tests/known_failures.txt
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' $(KNOWN_FAILURES_FILE) 2>/dev/null | awk 'NF { print $$1 }')

@@ -43,6 +43,10 @@ Builds
      - 4
      - 2
      - 1
+   * - Pair instances (``NUM_PAIRS``)
+     - 4
+     - 2
+     - 1
    * - Link buffer, entries
      - 128
      - 128
@@ -106,6 +110,13 @@ The block keeps a 16-bit frame counter. After reset it is not synchronized, and
 it waits for the frame sync input. The supervisor asserts ``i_sync_valid`` for
 one cycle with the system frame number in ``i_sync_frame``. That cycle is phase 0
 of frame ``S = i_sync_frame``, and the counter then follows the system numbering.
+The pulse is registered at the port, so the block has taken its sync from the
+next cycle on, which is phase 1 of ``S``. A read of ``FRAME`` or ``SYNC_STATUS``
+set up in the pulse cycle returns the state before the sync, and one set up in
+the next cycle or later returns ``SYNCED`` set, ``S`` and the counter at ``S``
+or later. A ``COMMIT`` write whose access phase is the pulse cycle or earlier is
+refused as a request before sync. One set up in the pulse cycle or later is
+taken with ``C = S + 72``, because ``R`` is ``S`` until the first release.
 A later sync pulse is only compared with the counter. A pulse whose number or
 phase differs is counted (``SYNC_MISMATCH``) and sets ``SYNC_STATUS.MISMATCH``,
 and the counter is left unchanged. Only a reset of the block lets it take a new
@@ -1116,12 +1127,13 @@ prescaler counts the frames in which the mapped source is 1, and the bit is 1 in
 every ``P``-th of them, starting with the ``P``-th after reset or after the
 last commit. Every commit clears every prescaler count at frame ``C``.
 
-The word of frame ``F`` is ready at the end of counter frame
-``F + ALIGN_DELAY + 30``, which is 60 cycles after frame ``F`` is released and 52
-cycles after frame ``F+4`` is released. When ``LATENCY >= ALIGN_DELAY + 31`` the
-word leaves in phase 0 of counter frame ``F + LATENCY``. Otherwise it leaves in
-phase 1 of counter frame ``F + ALIGN_DELAY + 31`` with ``o_trig_late`` set, and
-is counted as late. With ``ALIGN_DELAY`` at most 88 and ``LATENCY`` at least 128,
+A trigger source of frame ``F`` must arrive no later than cycle ``T_(F+29)``,
+which is ``T_F + 58``. The word of frame ``F`` is formed from the sources in
+cycle ``T_(F+30)``, which is ``T_F + 60``, phase 0 of counter frame
+``F + ALIGN_DELAY + 30`` and 52 cycles after frame ``F+4`` is released. When
+``LATENCY >= ALIGN_DELAY + 31`` the word leaves in phase 0 of counter frame
+``F + LATENCY``. Otherwise it leaves in phase 1 of counter frame
+``F + ALIGN_DELAY + 31`` with ``o_trig_late`` set, and is counted as late. With ``ALIGN_DELAY`` at most 88 and ``LATENCY`` at least 128,
 no word is late. ``LATENCY`` takes 16 to 1,024, and values below 128 are for
 tests. Late words are counted when they leave.
 
@@ -1371,6 +1383,42 @@ left the index while it waited in the queue is sent as an event without records
 and with ``DATA_LOST`` set. Near the limit of the index, the exact frame at which
 data counts as lost depends on the reader's timing. Tests must
 accept either the complete frame or ``DATA_LOST``, but never a wrong word.
+
+Full load
+~~~~~~~~~
+
+At full load every frame writes ``W`` words, 38 in the large build and 32 in the
+small build, and the stream sends at most one word per cycle. An event of a
+window of ``n = BEFORE + AFTER + 1`` frames then holds ``W * n + MASK_WORDS + 2``
+words, which is 213 words for five frames in the large build and 166 in the small
+build. The stream therefore sustains one accept per 107 frames (83 in the small
+build) at that window, and faster accepts wait in the queue.
+
+The writer rewrites one row every two cycles while the event takes ``W`` cycles
+per window frame, so a late event can lose the frames at the end of its window.
+Let ``c`` be the number of cycles from ``T_F`` to the cycle in which the header
+leaves. With ``o_axis_tready`` held high, frame ``F - BEFORE + k`` of the window
+is complete when every earlier window frame was sent whole and
+
+.. code-block:: text
+
+    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k)
+
+The whole window is therefore complete when
+``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER)``. An accept for frame ``F`` that
+arrives in counter frame ``F + LATENCY`` and finds the queue empty has ``c``
+close to ``2 * (LATENCY - ALIGN_DELAY)``, and every event sent before it adds its
+word count. Frames that fail the bound are left out and flagged as above, and
+frames within a few cycles of it may go either way.
+
+For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
+``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even
+with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
+is complete when at most nine events are sent before it, the one in progress
+included. An accept that finds nine or more waiting can lose the end of its
+window while ``o_busy`` is still low, because ``o_busy`` counts accepts and not
+words. At ``LATENCY`` 128 every accept that enters the queue is complete at a
+window of five frames.
 
 Index entries are not cleared by reset, but every row has a written bit that
 reset clears. A frame that a lowered ``ALIGN_DELAY`` skips keeps the entry of an
@@ -1787,8 +1835,15 @@ APB transfers
 Every transfer completes in its first access cycle, without wait states, except
 a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes one
 wait state. ``PREADY`` is low in its first access cycle and high in the second,
-which carries the data. A transfer whose setup phase falls in a cycle in reset
-waits until reset ends and then takes one wait state. A read returns the value that the register, counter or
+which carries the data.
+
+A transfer that is in progress when reset begins, or whose setup phase falls in a
+cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
+``PENABLE`` high. It then completes as a transfer whose setup phase is the first
+cycle after reset, in the second cycle after reset, or in the third for a
+histogram read. It completes once, so a write held over reset takes effect after
+reset, with the checks of that cycle and never before it, and a read returns the
+state after reset. A read returns the value that the register, counter or
 bin held in the setup cycle. A write
 takes effect at the end of the access cycle, and its checks use the state of that
 cycle. A transfer
@@ -1901,8 +1956,10 @@ distribution before it reaches the logic, so the block follows the pin
 ``RESET_PIN_DELAY`` (4) cycles late. The block is in reset in cycle ``t`` when
 ``i_rst_n`` was low in cycle ``t - 4``. The first cycle after reset is the first
 cycle that is not in reset. In the four cycles after the pin falls the block
-still runs normally, and in the four cycles after it rises the block is still in
-reset. A pulse of one cycle is a full reset. After power-up the state of the
+still runs normally. A pulse of ``n`` cycles puts the block in reset for ``n``
+cycles, starting four cycles after the pin falls, so with a pulse of four cycles
+or more the block is still in reset in the four cycles after the pin rises. A
+pulse of one cycle is a full reset. After power-up the state of the
 block is unknown until its first cycle in reset. Outputs depend on ``i_rst_n``
 only through registers, and each output takes its reset value in the first cycle
 in reset. The control outputs ``o_trig_valid``, ``o_busy``, ``o_axis_tvalid``,
@@ -1944,6 +2001,13 @@ after reset.
      - Low
      - Low
 
+An event that is being sent when reset begins is cut off. ``o_axis_tvalid``
+falls in the first cycle in reset without a handshake of the word it held, and
+the event has no trailer and no ``o_axis_tlast``. A receiver that is not reset
+with the block must drop the words since the last ``o_axis_tlast`` when a header
+follows them. Accepts waiting in the queue are lost and not counted as dropped,
+and the event number restarts at 0 with the first event after reset.
+
 Reset clears the frame counter, the sync, the link locks, the link buffers and
 frame states, every counter, the histograms, the queues, the ring pointers, and
 the shadow and active configuration, which take the reset values of the register
@@ -1984,12 +2048,18 @@ Concurrent requests
      - The bit stays set
    * - L1 accept at a full queue in the cycle an entry leaves
      - Dropped
-   * - Sync pulse in a cycle in reset, including the four cycles after ``i_rst_n`` rises
+   * - Sync pulse in a cycle ``t`` with ``i_rst_n`` low in cycle ``t - 4``
      - Ignored
-   * - Sync pulse in the four cycles after ``i_rst_n`` falls
+   * - Sync pulse in a cycle not in reset, with a cycle in reset among the next four
      - Taken, and then cleared by the reset
-   * - APB transfer whose setup phase is in a cycle in reset
-     - Held with ``o_pready`` low, and completed as if its setup phase were the first cycle after reset
+   * - Read of ``FRAME`` or ``SYNC_STATUS`` set up in the cycle of the first sync pulse, or in the next cycle
+     - The state before the sync, or the synchronized state with the counter at ``S``
+   * - ``COMMIT`` write set up in the cycle before the first sync pulse, or in the pulse cycle
+     - Refused as before sync, or taken with ``C = S + 72``
+   * - APB transfer in progress when reset begins, or whose setup phase is in a cycle in reset
+     - Held with ``o_pready`` low, and completed as if its setup phase were the first cycle after reset, a histogram read with its one wait state
+   * - Event on the stream when reset begins
+     - Cut off without trailer or ``o_axis_tlast``, and the event number restarts at 0
    * - Table write and calibration of a hit on the same entry
      - The hit uses the active copy, and the write goes to the shadow copy
    * - ``CTRL.TRIG_OUT_EN`` cleared in the cycle a word leaves

@@ -8,6 +8,8 @@ A second reading of the same kind followed. Every fault below was fixed in the
 architecture or the specification before the affected RTL was written, except
 where the table says otherwise. Rows 15 to 19 come from a review of the same kind
 of the later change to the link buffer, the commit lead and the memory mapping.
+Rows 20 onward come from a review of the same kind of the change to the reset
+distribution, the position records and the pair arithmetic.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -113,7 +115,9 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - At full load (22 words per frame) a ring of 16,384 words holds 744 frames,
        so at ``LATENCY`` 1,024 every event has lost its triggered frame.
      - High
-     - Ring of 65,536 words, which covers the frame index at the worst-case load.
+     - One ring row per frame of the index, which covers the frame index at the
+       worst-case load. The ring is 81,920 words in the large build and 65,536 in
+       the small build.
      - ``test-top-full_load_latency_max``
    * - 13
      - Records are read from the link buffer in order and only for frames in the
@@ -181,3 +185,95 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        hodoscope link covers 16 tiles and 3 aux entries.
      - ``test-top-link_burst_all`` (hodoscope link 10 frames early with aux
        records in every frame)
+   * - 20
+     - At ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31``, ``ALIGN_DELAY`` 8,
+       full load and ``o_axis_tready`` high, an accept for ``F`` that finds the
+       queue empty loses frames ``F+26`` to ``F+31``. A frame of 38 words takes
+       38 stream cycles while the writer rewrites a row every two cycles. With
+       rows of 30 words nothing was lost.
+     - Medium
+     - No RTL change. A wider stream or a deeper ring would change the port or
+       the macro count. The specification gives the bound within which a window
+       is complete at full load, and frames beyond it are left out with
+       ``DATA_LOST`` and never replaced by newer words.
+     - Not covered. No scenario runs a 63-frame window at full load and
+       ``LATENCY`` 1,024.
+   * - 21
+     - A full-load event of five frames is 213 words in the large build (166 in
+       the small build), so the stream sustains one accept per about 106 frames.
+       ``o_busy`` rises at 12 waiting accepts, yet at ``LATENCY`` 1,024 the window
+       of an accept that finds nine waiting can already be overwritten.
+     - Medium
+     - No RTL change. ``o_busy`` from the backlog in words would need a word
+       estimate per queue entry, which is too large a change for now. The
+       specification gives the sustained rate, the number of events that may
+       precede a complete one, and ``DATA_LOST`` beyond it. The README gives the
+       same figures.
+     - ``test-top-full_load_accepts`` and
+       ``test-top-full_load_accepts_latency_max`` (accepts within the rate, every
+       event complete). The bound itself is not covered.
+   * - 22
+     - An APB transfer set up in cycle ``p+3`` has its access phase in ``p+4``,
+       the first cycle in reset, and the master holds ``PSEL`` and ``PENABLE``.
+       Whether it completes after reset, as what, and whether a write takes
+       effect was not specified.
+     - Medium
+     - No RTL change. Reset clears the access register, so the held access phase
+       is decoded as a setup in the first cycle after reset, and ``PREADY`` is
+       gated low in reset at the port. The transfer completes once, after reset,
+       with the state after reset. This is now specified.
+     - ``test-top-reset_held_apb`` (a read and a write set up in the last cycle in
+       reset, which take the same path). A transfer set up in the cycle before
+       reset is not covered.
+   * - 23
+     - A histogram read held over reset completed in one cycle by "APB
+       transfers" and in another by "Concurrent requests".
+     - Low
+     - Both sections now give the RTL's cycle: ``PREADY`` rises in the third
+       cycle after reset, after the read's one wait state.
+     - Not covered. No scenario holds a histogram read over reset.
+   * - 24
+     - The sync pulse at the pin in cycle ``s`` reaches the logic in ``s+1``. A
+       ``COMMIT`` write or a ``FRAME`` or ``SYNC_STATUS`` read set up in ``s`` or
+       ``s+1`` was not specified.
+     - Low
+     - Specified from the RTL. A read set up in ``s`` returns the state before
+       the sync and one set up in ``s+1`` the synchronized state. A ``COMMIT``
+       write with its access phase in ``s`` is refused, and one set up in ``s``
+       or later is taken with ``C = S + 72``.
+     - Not covered. No scenario places a read or a commit at the sync pulse.
+   * - 25
+     - A reset in mid-event drops ``o_axis_tvalid`` without a handshake, the event
+       ends without trailer or ``o_axis_tlast``, and event numbers restart. None
+       of this was specified.
+     - Low
+     - Specified as the RTL does it, with the rule for a receiver that is not
+       reset with the block. Finishing the event during reset would break the
+       rule that no port is active in reset.
+     - ``test-readout`` (reset in mid-event)
+   * - 26
+     - The specification gave the word-ready cycle as both "60 cycles after
+       release" and "end of counter frame ``F + ALIGN_DELAY + 30``", which differ
+       by a cycle, and did not relate it to the restaged pair latency.
+     - Medium
+     - Reconciled from the RTL. Sources of frame ``F`` must arrive by
+       ``T_(F+29)`` and the word is formed in ``T_(F+30)``, which is ``T_F + 60``.
+       "Pair" gives the latency of 8 cycles, so pairs of frame ``t`` are decided
+       in ``T_t + 55``, three cycles before the deadline.
+     - ``test-top-pair_latency_edge``, ``test-top-late_words_k0``, and the
+       source deadline assertions of every top-level test
+   * - 27
+     - The "Concurrent requests" row on sync pulses in the four cycles after the
+       pin rises is wrong for pulses shorter than four cycles, which put the
+       block in reset for fewer cycles.
+     - Low
+     - The rows now name a cycle ``t`` with the pin low in cycle ``t-4``, and the
+       reset section gives the length of reset for a pulse of ``n`` cycles.
+     - ``test-top-reset_pulse`` (sync pulses in the four cycles after each edge
+       of a one-cycle pulse), ``test-top-reset_edges``
+   * - 28
+     - Row 12 still gave a ring of 65,536 words, and the build table lacked the
+       number of pair instances.
+     - Low
+     - Row 12 gives both ring sizes, and the build table lists ``NUM_PAIRS``.
+     - Not covered, as these are document figures.

@@ -115,7 +115,7 @@ next cycle on, which is phase 1 of ``S``. A read of ``FRAME`` or ``SYNC_STATUS``
 set up in the pulse cycle returns the state before the sync, and one set up in
 the next cycle or later returns ``SYNCED`` set, ``S`` and the counter at ``S``
 or later. A ``COMMIT`` write whose access phase is the pulse cycle or earlier is
-refused as a request before sync. One set up in the pulse cycle or later is
+refused as a request before sync. One set up in the pulse cycle or the next is
 taken with ``C = S + 72``, because ``R`` is ``S`` until the first release.
 A later sync pulse is only compared with the counter. A pulse whose number or
 phase differs is counted (``SYNC_MISMATCH``) and sets ``SYNC_STATUS.MISMATCH``,
@@ -1835,19 +1835,10 @@ APB transfers
 Every transfer completes in its first access cycle, without wait states, except
 a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes one
 wait state. ``PREADY`` is low in its first access cycle and high in the second,
-which carries the data.
-
-A transfer that is in progress when reset begins, or whose setup phase falls in a
-cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
-``PENABLE`` high. It then completes as a transfer whose setup phase is the first
-cycle after reset, in the second cycle after reset, or in the third for a
-histogram read. It completes once, so a write held over reset takes effect after
-reset, with the checks of that cycle and never before it, and a read returns the
-state after reset. A read returns the value that the register, counter or
-bin held in the setup cycle. A write
-takes effect at the end of the access cycle, and its checks use the state of that
-cycle. A transfer
-completes with ``PSLVERR`` and changes nothing in these cases:
+which carries the data. A read returns the value that the register, counter or
+bin held in the setup cycle. A write takes effect at the end of the access
+cycle, and its checks use the state of that cycle. A transfer completes with
+``PSLVERR`` and changes nothing in these cases:
 
 - an access to an address not in the map, or not word-aligned,
 - a write to a read-only register,
@@ -1857,6 +1848,14 @@ completes with ``PSLVERR`` and changes nothing in these cases:
 
 Reads of write-only registers return 0 without error. Table reads return the
 shadow copy.
+
+A transfer that is in progress when reset begins, or whose setup phase falls in a
+cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
+``PENABLE`` high. It then completes as a transfer whose setup phase is the first
+cycle after reset, in the second cycle after reset, or in the third for a
+histogram read. It completes once, so a write held over reset takes effect at
+the end of that access cycle with the checks of that cycle, and never before
+reset. A read returns the state of the first cycle after reset.
 
 Commit
 ~~~~~~

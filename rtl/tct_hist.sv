@@ -2,7 +2,10 @@
 
 module tct_hist
   import tct_pkg::*;
-(
+#(
+    // Narrower counters let a unit test reach the wrap
+    parameter int COUNT_W = COUNTER_W
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_valid,
@@ -74,8 +77,8 @@ module tct_hist
   logic      [  HIST_BIN_W-1:0]                    energy_bin_read;
   logic                                            rate_read_valid;
   logic                                            energy_read_valid;
-  logic      [   COUNTER_W-1:0]                    rate_read_data;
-  logic      [   COUNTER_W-1:0]                    energy_read_data;
+  logic      [     COUNT_W-1:0]                    rate_read_data;
+  logic      [     COUNT_W-1:0]                    energy_read_data;
 
   // Switch at the first frame at or after C
   assign switch_now = i_valid && i_commit_pending && !switched_r && frame_reached(
@@ -174,7 +177,8 @@ module tct_hist
       .BINS    (NUM_XTALS),
       .INCR_W  (1),
       .MAX_INCR(1),
-      .INCR_GAP(2)
+      .INCR_GAP(2),
+      .COUNT_W (COUNT_W)
   ) u_rate (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -190,7 +194,8 @@ module tct_hist
       .BINS    (HIST_BINS),
       .INCR_W  (ENERGY_INCR_W),
       .MAX_INCR(MAX_CLUSTERS),
-      .INCR_GAP(1)
+      .INCR_GAP(1),
+      .COUNT_W (COUNT_W)
   ) u_energy (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -203,13 +208,18 @@ module tct_hist
   );
 
   // Each bank drives 0 outside the cycle of its result
-  assign o_mon_rdata = rate_read_data | energy_read_data;
+  assign o_mon_rdata = APB_DATA_W'(rate_read_data) | APB_DATA_W'(energy_read_data);
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
   default disable iff (!i_rst_n);
+
+  // A counter is read in one APB word
+  if (COUNT_W > APB_DATA_W) begin : g_count_width
+    $error("tct_hist: COUNT_W %0d exceeds the APB data width", COUNT_W);
+  end
 
   // One crystal takes at most one cluster a cycle
   for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_distinct

@@ -7,16 +7,17 @@ module tct_hist_bank
     parameter int INCR_W = 3,
     parameter int MAX_INCR = 4,
     parameter int INCR_GAP = 1,
+    parameter int COUNT_W = COUNTER_W,
     localparam int BIN_W = (BINS > 1) ? $clog2(BINS) : 1
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic [     BINS-1:0][INCR_W-1:0] i_incr,
-    input  logic                             i_clear,
-    input  logic                             i_read,
-    input  logic [    BIN_W-1:0]             i_read_bin,
-    output logic                             o_read_valid,
-    output logic [COUNTER_W-1:0]             o_read_data
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic [   BINS-1:0][INCR_W-1:0] i_incr,
+    input  logic                           i_clear,
+    input  logic                           i_read,
+    input  logic [  BIN_W-1:0]             i_read_bin,
+    output logic                           o_read_valid,
+    output logic [COUNT_W-1:0]             o_read_data
 );
 
   // A row holds eight counts, so one read and one write of the RAM settle eight bins
@@ -27,7 +28,7 @@ module tct_hist_bank
   localparam int SLOTS = ROWS_USED * LANES;
   localparam int ROW_SPAN = 1 << ADDR_W;
   localparam int SLOT_SPAN = ROW_SPAN * LANES;
-  localparam int ROW_BITS = LANES * COUNTER_W;
+  localparam int ROW_BITS = LANES * COUNT_W;
 
   // Reads take the port first but never in two cycles running, so a row costs the sweep at most
   // five cycles: read, data, write, and one cycle lost to a read before each of its two accesses.
@@ -62,8 +63,8 @@ module tct_hist_bank
   logic                                  flight_written_r;
   logic   [ROWS_USED-1:0]                flight_select_r;
   logic   [    LANES-1:0][PENDING_W-1:0] flight_pending_r;
-  logic   [    LANES-1:0][COUNTER_W-1:0] flight_sum_r;
-  logic   [    LANES-1:0][COUNTER_W-1:0] row_base;
+  logic   [    LANES-1:0][  COUNT_W-1:0] flight_sum_r;
+  logic   [    LANES-1:0][  COUNT_W-1:0] row_base;
   logic   [    LANES-1:0][PENDING_W-1:0] row_pending;
 
   logic                                  capture;
@@ -72,7 +73,7 @@ module tct_hist_bank
   logic                                  ram_we;
   logic   [   ADDR_W-1:0]                ram_addr;
   logic   [ ROW_BITS-1:0]                ram_rdata;
-  logic   [    LANES-1:0][COUNTER_W-1:0] ram_lanes;
+  logic   [    LANES-1:0][  COUNT_W-1:0] ram_lanes;
 
   logic   [   ADDR_W-1:0]                read_row;
   logic   [   LANE_W-1:0]                read_lane;
@@ -81,10 +82,10 @@ module tct_hist_bank
   logic                                  data_pending_r;
   logic                                  data_written_r;
   logic   [    LANES-1:0]                data_lane_r;
-  logic   [COUNTER_W-1:0]                data_word;
+  logic   [  COUNT_W-1:0]                data_word;
   logic   [  EXTRA_W-1:0]                data_extra_r;
   logic                                  result_valid_r;
-  logic   [COUNTER_W-1:0]                result_r;
+  logic   [  COUNT_W-1:0]                result_r;
 
   assign pending_view = (SLOT_SPAN * PENDING_W)'(pending_r);
   assign written_view = ROW_SPAN'(written_r);
@@ -221,7 +222,7 @@ module tct_hist_bank
     if (state_r == SWEEP_DATA) begin
       for (int lane = 0; lane < LANES; lane++) begin
         flight_pending_r[lane] <= row_pending[lane];
-        flight_sum_r[lane] <= row_base[lane] + COUNTER_W'(row_pending[lane]);
+        flight_sum_r[lane] <= row_base[lane] + COUNT_W'(row_pending[lane]);
       end
     end
   end
@@ -250,7 +251,7 @@ module tct_hist_bank
       data_extra_r <= read_extra;
     end
     if (data_pending_r) begin
-      result_r <= data_word + COUNTER_W'(data_extra_r);
+      result_r <= data_word + COUNT_W'(data_extra_r);
     end
   end
 

@@ -8,6 +8,10 @@ module tb_tct_hist;
   localparam int COUNT_DELAY = 2;
   localparam int ENERGY_MAX = (1 << SUM_W) - 1;
 
+  // A second unit with 6-bit counters wraps every 64 counts
+  localparam int NARROW_W = 6;
+  localparam logic [COUNTER_W-1:0] NARROW_MASK = COUNTER_W'((1 << NARROW_W) - 1);
+
   typedef struct {
     int crystal;
     int energy;
@@ -50,6 +54,7 @@ module tb_tct_hist;
   logic                        mon_read = 1'b0;
   logic     [  APB_ADDR_W-1:0] mon_addr = '0;
   logic     [  APB_DATA_W-1:0] mon_rdata;
+  logic     [  APB_DATA_W-1:0] narrow_rdata;
 
   // Register block in front of the unit
   logic                        apb_mode = 1'b0;
@@ -139,6 +144,24 @@ module tb_tct_hist;
       .o_mon_rdata     (mon_rdata)
   );
 
+  tct_hist #(
+      .COUNT_W(NARROW_W)
+  ) u_narrow (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_valid         (valid),
+      .i_frame         (frame),
+      .i_cluster_valid (cluster_valid),
+      .i_cluster       (cluster),
+      .i_cfg           (cfg),
+      .i_commit_pending(commit_pending),
+      .i_commit_frame  (commit_frame),
+      .i_mon_clear     (hist_clear),
+      .i_mon_read      (hist_read),
+      .i_mon_addr      (hist_addr),
+      .o_mon_rdata     (narrow_rdata)
+  );
+
   always #1 clk = ~clk;
 
   // Reference state: the counts that a read in the current cycle returns
@@ -180,6 +203,7 @@ module tb_tct_hist;
   longint cycle = 0;
   longint last_read = -10;
   int reads_checked = 0;
+  int wrapped_reads = 0;
   int clusters_sent = 0;
 
   // Traffic settings
@@ -633,9 +657,19 @@ module tb_tct_hist;
       read = reads.pop_front();
       check(mon_rdata == read.value, $sformatf(
             "read of 0x%04h returned %0d, expected %0d", read.addr, mon_rdata, read.value));
+      check(narrow_rdata == APB_DATA_W'(read.value & NARROW_MASK), $sformatf(
+            "narrow read of 0x%04h returned %0d, expected %0d",
+            read.addr,
+            narrow_rdata,
+            read.value & NARROW_MASK
+            ));
+      if (read.value > NARROW_MASK) begin
+        wrapped_reads++;
+      end
       reads_checked++;
     end else if (!apb_mode) begin
       check(mon_rdata == '0, $sformatf("read data %0d without a read", mon_rdata));
+      check(narrow_rdata == '0, $sformatf("narrow read data %0d without a read", narrow_rdata));
     end
   endtask
 
@@ -940,6 +974,10 @@ module tb_tct_hist;
     read_percent = 0;
     run(50);
     read_all("quiet");
+
+    // Counts past the narrow width must have been read, or the wrap went untested
+    $display("counter wrap: %0d reads of counts past %0d bits", wrapped_reads, NARROW_W);
+    check(wrapped_reads > 0, "no read of a count past the narrow counter width");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

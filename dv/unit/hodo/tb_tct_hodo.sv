@@ -1090,7 +1090,16 @@ module tb_tct_hodo;
     report("multiplicity");
   endtask
 
+  // LFSR state after a number of steps from the restart value 1, by the recurrence of the spec
+  function automatic logic [31:0] lfsr_after(int steps);
+    logic [31:0] state;
+    state = 32'd1;
+    repeat (steps) state = (state >> 1) ^ (state[0] ? 32'h8020_0003 : 32'h0000_0000);
+    return state;
+  endfunction
+
   task automatic case_pulser();
+    localparam int DEEP = 46;
     cfg_t c;
     int   at;
     c = base_cfg();
@@ -1123,6 +1132,22 @@ module tb_tct_hodo;
     quiet_frames(5);
     expect_fire(at, FIRE_PULSER, 1'b0, "LFSR state equal to the threshold");
     expect_fire(at + 2, FIRE_PULSER, 1'b1, "LFSR state below the threshold");
+
+    // Deep in the sequence, a threshold equal to the state and one above it
+    for (int above = 0; above <= 1; above++) begin
+      c.calib.pulser_step = lfsr_after(DEEP) + 32'(above);
+      commit(c);
+      at = commit_target;
+      while (frame < at + DEEP + 2) frame_step(quiet());
+      quiet_frames(5);
+      for (int k = 0; k <= DEEP + 1; k++) begin
+        expect_fire(at + k, FIRE_PULSER, lfsr_after(k + 1) < c.calib.pulser_step, $sformatf(
+                    "LFSR state %08h against threshold %08h", lfsr_after(k + 1), c.calib.pulser_step
+                    ));
+      end
+      expect_fire(at + DEEP - 1, FIRE_PULSER, above == 1, $sformatf(
+                  "LFSR state %08h, threshold %0d above it", lfsr_after(DEEP), above));
+    end
 
     // Long runs against the model
     c.calib.pulser_step = 32'h4000_0000;

@@ -36,7 +36,6 @@ COV_UNITS := $(filter-out $(KNOWN_FAILURES),$(COV_UNITS))
 
 COV_RTL := $(wildcard rtl/*.f rtl/*.sv rtl/macro_models/*.sv)
 COV_TOP_SOURCES := $(COV_RTL) $(wildcard dv/tb/*.sv dv/tb/*.f) $(COV_BINDS)
-COV_MODEL := $(wildcard dv/model/*.py)
 COV_RUNS := $(foreach test,$(COV_TOP_TESTS),$(COV_DIR)/run/top-$(test)/coverage.dat) \
   $(foreach unit,$(COV_UNITS),$(COV_DIR)/run/unit-$(unit)/coverage.dat)
 
@@ -80,25 +79,16 @@ endef
 
 $(foreach unit,$(COV_UNITS),$(eval $(call COV_UNIT_RULE,$(unit))))
 
-# Generate the stimulus and expected files once per scenario and model version
-$(COV_DIR)/stim/%/ready: dv/tests/cases/%.json $(COV_MODEL)
+# Run a scenario on the stimulus that the test target generated, keeping its data only when it
+# passes. A run that hangs is stopped by the timeout and fails.
+$(COV_DIR)/run/top-%/coverage.dat: $(COV_DIR)/top/sim $(BUILD_DIR)/test/top-%/stimulus.done coverage-force
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@echo "coverage: stimulus for $*"
-	$(PYTHON) dv/model/gen.py --case $< --build small --out $(@D) > $(@D)/gen.log
-	$(PYTHON) dv/model/tct_model.py --build small --dir $(@D) > $(@D)/model.log
-	@touch $@
-
-# Run a scenario, keeping its data only when it passes. A run that hangs is stopped by the
-# timeout and fails.
-$(COV_DIR)/run/top-%/coverage.dat: $(COV_DIR)/top/sim $(COV_DIR)/stim/%/ready coverage-force
-	@rm -rf $(@D)
-	@mkdir -p $(@D)
-	@seed=$$(awk '$$1 == "SEED" { print $$2 }' $(COV_DIR)/stim/$*/params.txt); \
+	@seed=$$(awk '$$1 == "SEED" { print $$2 }' $(call top_dir,$*)/params.txt); \
 	test -n "$$seed" || { echo "coverage top-$*: params.txt gives no SEED"; exit 1; }; \
 	echo "coverage top-$*: simulating with seed $$seed"; \
 	cd $(@D) && timeout $(COV_RUN_TIMEOUT) $(CURDIR)/$(COV_DIR)/top/sim \
-	  +dir=$(CURDIR)/$(COV_DIR)/stim/$* $(call COV_PLUSARGS,$$seed,random) \
+	  +dir=$(CURDIR)/$(call top_dir,$*) $(call COV_PLUSARGS,$$seed,random) \
 	  +verilator+coverage+file+run.dat > sim.log 2>&1 || \
 	  { status=$$?; tail -20 sim.log; echo "coverage top-$*: exit status $$status"; exit 1; }
 	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(@D)/sim.log || \
@@ -121,4 +111,3 @@ $(COV_DIR)/run/unit-%/coverage.dat: $(COV_DIR)/unit/%/sim coverage-force
 	@mv $(@D)/run.dat $@
 	@echo "coverage unit-$*: passed, $$(grep -E '^[0-9]+ passed' $(@D)/sim.log)"
 
-.SECONDARY: $(foreach test,$(COV_TOP_TESTS),$(COV_DIR)/stim/$(test)/ready)

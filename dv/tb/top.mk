@@ -14,18 +14,26 @@ top_build = $(shell $(PYTHON) -c 'import json, sys; print(json.load(open(sys.arg
 
 test-top: $(addprefix test-top-,$(TOP_TESTS))
 
-# Generate the stimulus, run the model, then simulate from a random start state
-$(addprefix test-top-,$(TOP_TESTS)): test-top-%:
+TOP_MODEL := $(wildcard dv/model/*.py)
+top_stimulus = $(call top_dir,$(1))/stimulus.done
+
+# Generate the stimulus and expected files once per scenario and model version. Coverage and the
+# mutant copies read the same folder.
+$(BUILD_DIR)/test/top-%/stimulus.done: dv/tests/cases/%.json $(TOP_MODEL)
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@echo "test top-$*: generating stimulus for the $(call top_build,$*) build"
+	$(PYTHON) dv/model/gen.py --case $< --build $(call top_build,$*) --out $(@D) > $(@D)/gen.log
+	@echo "test top-$*: running the model"
+	$(PYTHON) dv/model/tct_model.py --build $(call top_build,$*) --dir $(@D) > $(@D)/model.log
+	@touch $@
+
+# Simulate from a random start state
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(BUILD_DIR)/test/top-%/stimulus.done
 	@build=$(call top_build,$*); \
 	for list in rtl/$$build.f rtl/sim_models.f dv/tb/files.f; do \
 	  test -f $$list || { echo "test top-$*: $$list is missing"; exit 1; }; \
 	done
-	@rm -rf $(call top_dir,$*)
-	@mkdir -p $(call top_dir,$*)
-	@echo "test top-$*: generating stimulus for the $(call top_build,$*) build"
-	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.json --build $(call top_build,$*) --out $(call top_dir,$*)
-	@echo "test top-$*: running the model"
-	$(PYTHON) dv/model/tct_model.py --build $(call top_build,$*) --dir $(call top_dir,$*)
 	@printf -- '-F $(CURDIR)/%s\n' rtl/$(call top_build,$*).f rtl/sim_models.f dv/tb/files.f > $(call top_dir,$*)/sim.f
 	@seed=$$(awk '$$1 == "SEED" { print $$2 }' $(call top_dir,$*)/params.txt); \
 	test -n "$$seed" || { echo "test top-$*: params.txt gives no SEED"; exit 1; }; \
@@ -35,3 +43,5 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	{ $(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log || status=$$?; }; \
 	echo "simulator exit status $$status" | tee -a sim.log
 	@$(call judge_run,top-$*,$(call top_dir,$*)/sim.log)
+
+.SECONDARY: $(foreach test,$(TOP_TESTS),$(call top_stimulus,$(test)))

@@ -1,14 +1,25 @@
 // Test plan cover points
 
-module tct_timebase_cover (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_mon_snapshot,
-    input logic i_mon_clear,
-    input logic i_synced,
-    input logic i_sync_mismatch,
-    input logic i_rel_valid
+module tct_timebase_cover
+  import tct_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_mon_snapshot,
+    input logic               i_mon_clear,
+    input logic               i_synced,
+    input logic               i_sync_mismatch,
+    input logic               i_rel_valid,
+    input logic               i_realign,
+    input logic [ALIGN_W-1:0] i_align_delay
 );
+
+  // Remember the delay in force before each cycle
+  logic [ALIGN_W-1:0] align_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    align_delay_r <= i_align_delay;
+  end
 
   default clocking @(posedge i_clk);
   endclocking
@@ -28,6 +39,14 @@ module tct_timebase_cover (
   // Counter snapshot and clear in one cycle
   c_snapshot_with_clear :
   cover property (i_mon_snapshot && i_mon_clear);
+
+  // Realignment to a lower and to a higher ALIGN_DELAY. The cycle before must be out of reset,
+  // because the remembered delay holds a random value until then.
+  c_align_lowered :
+  cover property (i_rst_n ##1 i_realign && i_align_delay < align_delay_r);
+
+  c_align_raised :
+  cover property (i_rst_n ##1 i_realign && i_align_delay > align_delay_r);
 
 endmodule
 
@@ -144,6 +163,10 @@ module tct_seed_cover
 
   default disable iff (!i_rst_n);
 
+  // Commit that changes the hit window
+  c_k_changed :
+  cover property (commit_reached && i_hit_window != window_r);
+
   // Hit window in force
   c_eval_k0 :
   cover property (i_valid && window_r == '0);
@@ -204,12 +227,38 @@ module tct_single_cover
 
 endmodule
 
-module tct_trig_out_cover (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_trig_valid,
-    input logic i_trig_late
+module tct_trig_out_cover
+  import tct_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_rel_valid,
+    input frame_t                 i_rel_frame,
+    input logic   [LATENCY_W-1:0] i_latency,
+    input logic                   i_commit_pending,
+    input frame_t                 i_commit_frame,
+    input logic                   i_trig_valid,
+    input logic                   i_trig_late
 );
+
+  localparam int LATENCY_512NS = 128;
+
+  // Follow LATENCY in force from the ports, switching at the release of frame C as the seed
+  // cover points do
+  logic   [LATENCY_W-1:0] latency_r;
+  frame_t                 commit_distance;
+  logic                   commit_reached;
+
+  assign commit_distance = i_rel_frame - i_commit_frame;
+  assign commit_reached  = i_commit_pending && i_rel_valid && !commit_distance[FRAME_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_r <= LATENCY_W'(RESET_LATENCY);
+    end else if (commit_reached) begin
+      latency_r <= i_latency;
+    end
+  end
 
   default clocking @(posedge i_clk);
   endclocking
@@ -222,6 +271,17 @@ module tct_trig_out_cover (
 
   c_word_late :
   cover property (i_trig_valid && i_trig_late);
+
+  // Words on time at 512 ns and at the longest latency of the build
+  c_word_latency_512ns :
+  cover property (i_trig_valid && !i_trig_late && latency_r == LATENCY_W'(LATENCY_512NS));
+
+  c_word_latency_max :
+  cover property (i_trig_valid && !i_trig_late && latency_r == LATENCY_W'(LATENCY_MAX));
+
+  // Reset asserted just after a word left, with later words in the ring
+  c_reset_after_word :
+  cover property (i_rst_n && i_trig_valid ##1 !i_rst_n);
 
 endmodule
 
@@ -397,7 +457,9 @@ bind tct_timebase tct_timebase_cover u_cover (
     .i_mon_clear    (i_mon_clear),
     .i_synced       (o_synced),
     .i_sync_mismatch(o_sync_mismatch),
-    .i_rel_valid    (o_rel_valid)
+    .i_rel_valid    (o_rel_valid),
+    .i_realign      (o_realign),
+    .i_align_delay  (o_align_delay)
 );
 
 bind tct_link_rx tct_link_rx_cover u_cover (
@@ -447,10 +509,15 @@ bind tct_single tct_single_cover u_cover (
 );
 
 bind tct_trig_out tct_trig_out_cover u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_trig_valid(o_trig_valid),
-    .i_trig_late (o_trig_late)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_rel_valid     (i_rel_valid),
+    .i_rel_frame     (i_rel_frame),
+    .i_latency       (i_cfg.run.latency),
+    .i_commit_pending(i_commit_pending),
+    .i_commit_frame  (i_commit_frame),
+    .i_trig_valid    (o_trig_valid),
+    .i_trig_late     (o_trig_late)
 );
 
 bind tct_readout tct_readout_cover u_cover (

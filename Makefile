@@ -153,9 +153,18 @@ $(addprefix accuracy-,$(ACCURACY_BUILDS)): accuracy-%:
 	$(PYTHON) $(ACCURACY_SCRIPT) check --build $* --dir $(call ACCURACY_DIR,$*)
 	@echo "accuracy $*: passed"
 
-mutants:
+# Mutant copies run in parallel, at most MUTANT_JOBS at once. Under make -j each row also takes a
+# job slot, so the rows share the cores with the rest of the run.
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_TOP_TESTS := $(shell $(PYTHON) -c 'import csv, sys; \
+  rows = csv.DictReader(line for line in open(sys.argv[1]) if not line.startswith(chr(35))); \
+  print(" ".join(sorted({row["test"][4:] for row in rows if row["test"].startswith("top-")})))' \
+  dv/mutants/mutants.csv)
+
+# The copies take the stimulus of their top-level tests from this tree
+mutants: $(foreach test,$(MUTANT_TOP_TESTS),$(call top_stimulus,$(test)))
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
-	$(PYTHON) dv/mutants/run_mutants.py
+	+$(PYTHON) dv/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
 format:
 	$(call format_files,$(SV_FILES))
@@ -163,8 +172,11 @@ format:
 format-check:
 	$(call format_check,$(SV_FILES))
 
+# Open tools of coverage, the proofs and the mutant runs, beside the team tools
+OPEN_TOOLS := verilator_coverage yosys yosys-abc sby eqy yices-smt2 boolector git
+
 check-tools:
-	@for tool in $(TOOL_COMMANDS); do \
+	@for tool in $(TOOL_COMMANDS) $(OPEN_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; \
 	  echo "check-tools: found $$tool"; \
 	done

@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -16,7 +17,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw_mutants import ROOT, read_table  # noqa: E402
 
-WORK = ROOT / os.environ.get("BUILD_DIR", "build") / "mutants"
+BUILD = (ROOT / os.environ.get("BUILD_DIR", "build")).resolve()
+WORK = BUILD / "mutants"
 COPY_ITEMS = ["Makefile", "tools", "rtl", "dv"]
 TIMEOUT = 900
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
@@ -76,6 +78,33 @@ def locate(row, lines):
     return min(matches, key=lambda index: abs(index - base_line))
 
 
+def clean_environment():
+    # Keep the caller's make settings out, so that every make call builds in its own folder
+    return {key: value for key, value in os.environ.items()
+            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD_DIR")}
+
+
+def stimulus_dir(row):
+    return Path("test") / row["test"] if row["test"].startswith("top-") else None
+
+
+def prepare_stimulus(rows, jobs):
+    """Generate the stimulus of every top-level row once in the tree, for the copies to share."""
+    targets = sorted({str(BUILD / stimulus_dir(row) / "stimulus.done")
+                      for row in rows if stimulus_dir(row)})
+    if not targets:
+        return True
+    print(f"mutants: preparing the stimulus of {len(targets)} top-level tests", flush=True)
+    command = ["make", "--no-print-directory", "-C", str(ROOT), f"-j{jobs}",
+               f"BUILD_DIR={BUILD}", *targets]
+    result = subprocess.run(command, capture_output=True, text=True, env=clean_environment())
+    if result.returncode != 0:
+        print(result.stdout[-3000:] + result.stderr[-3000:])
+        print("mutants: the stimulus could not be generated")
+        return False
+    return True
+
+
 def make_copy(row):
     copy = WORK / f'm{int(row["id"]):03d}'
     if copy.exists():
@@ -87,6 +116,12 @@ def make_copy(row):
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
         else:
             shutil.copy2(source, copy / item)
+
+    # Copy the stimulus with its times, which make then finds newer than the copied sources
+    folder = stimulus_dir(row)
+    if folder:
+        shutil.copytree(BUILD / folder, copy / "build" / folder,
+                        ignore=shutil.ignore_patterns("sim.log", "sim.f"))
     return copy
 
 
@@ -118,8 +153,9 @@ def judge(returncode, log):
     return "build error"
 
 
-# Flatten one design of the formal build into a single module named after its side
-EQUIVALENCE_READ = """read_slang -F {tree}/rtl/formal.f -F {tree}/rtl/sim_models.f --top {scope}
+# Flatten one design of the formal build, starting every flop at 0. Reset stays a free input, so
+# a mutated reset value is seen after every reset that the solver chooses.
+EQUIVALENCE_READ = """read_slang -F {tree}/rtl/formal.f -F {tree}/rtl/sim_models.f {observe} --top {scope}
 hierarchy -top {scope}
 proc
 flatten
@@ -127,16 +163,17 @@ chformal -remove
 memory -nomap
 memory_map
 opt_clean
-rename {scope} {side}
-design -stash {side}
+setundef -zero -init
 """
 
-# Compare both from the all-zero state, so that a changed reset value counts only where it is seen
-EQUIVALENCE_MITER = """design -copy-from gold -as gold gold
+# Join both sides into one miter of the unit for ABC
+MITER = """rename {scope} {side}
+design -stash {side}
+"""
+MITER_JOIN = """design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
-setundef -zero -init
 async2sync
 dffunmap
 techmap
@@ -146,39 +183,102 @@ opt_clean
 write_aiger -zinit miter.aig
 """
 
+# Wrappers that show a unit as the rest of the design reads it, read on both sides
+OBSERVE = " ".join(str(path) for path in sorted((Path(__file__).resolve().parent / "observe").glob("*.sv")))
 
-def prove(row, copy, scope):
-    # Build the miter of the unit as it is and as mutated, then prove it with an unbounded engine
-    script = (EQUIVALENCE_READ.format(tree=copy / "gold", scope=scope, side="gold")
-              + EQUIVALENCE_READ.format(tree=copy, scope=scope, side="gate") + EQUIVALENCE_MITER)
+# Registers that each proof leaves unmatched, one row a line: ID PATTERN...
+UNMATCHED_FILE = Path(__file__).resolve().parent / "unmatched.txt"
+
+
+def unmatched_patterns():
+    table = {}
+    for text in UNMATCHED_FILE.read_text().splitlines():
+        fields = text.partition("#")[0].split()
+        if fields:
+            table[fields[0]] = [field for field in fields[1:] if field != "-"]
+    return table
+
+
+def eqy_config(copy, scope, patterns):
+    sections = ["[gold]", EQUIVALENCE_READ.format(tree=copy / "gold", scope=scope, observe=OBSERVE),
+                "[gate]", EQUIVALENCE_READ.format(tree=copy, scope=scope, observe=OBSERVE), "[match *]"]
+    sections += [f"gold-nomatch {pattern}" for pattern in patterns]
+    # Induction in Yosys settles most partitions at a fraction of the cost of a SymbiYosys run,
+    # and hands the ones it cannot settle in 20 s on. Property-directed reachability then finds
+    # the invariant that ties the unmatched copies together in the rest.
+    sections += ["", "[strategy sat]", "use sat", "depth 5", "timeout 20", "",
+                 "[strategy sby]", "use sby", "engine abc pdr", "xprop off", f"timeout {TIMEOUT // 2}", ""]
+    return "\n".join(sections)
+
+
+def run_step(command, copy, log):
+    # Keep the temporary path short, because abc can hang on a long one
+    environment = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIMEOUT,
+                                env=environment)
+    except subprocess.TimeoutExpired:
+        log.append(f"{command[0]}: timed out after {TIMEOUT} s\n")
+        return None
+    log.append(result.stdout + result.stderr)
+    return result
+
+
+def prove_eqy(copy, scope, patterns, log):
+    (copy / "equivalence.eqy").write_text(eqy_config(copy, scope, patterns))
+    result = run_step(["eqy", "-f", "-j", "1", "-d", "eqy", "equivalence.eqy"], copy, log)
+    if result is None:
+        return "timed out"
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout + result.stderr:
+        return "proved"
+    statuses = [path.read_text().split()[0] for path in (copy / "eqy" / "strategies").glob("*/*/status")
+                if path.read_text().split()]
+    failed = len([status for status in statuses if status != "PASS"])
+    if statuses:
+        return f"{failed} of {len(statuses)} partitions not proved"
+    return "error"
+
+
+def prove_miter(copy, scope, log):
+    script = (EQUIVALENCE_READ.format(tree=copy / "gold", scope=scope, observe=OBSERVE) + MITER.format(scope=scope, side="gold")
+              + EQUIVALENCE_READ.format(tree=copy, scope=scope, observe=OBSERVE) + MITER.format(scope=scope, side="gate") + MITER_JOIN)
     (copy / "equivalence.ys").write_text(script)
     # Hand a miter that the reductions leave undecided to property-directed reachability
-    environment = dict(os.environ, TMPDIR="/tmp")
     steps = [["yosys", "-q", "-l", "miter.log", "equivalence.ys"],
              ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"],
              ["yosys-abc", "-c", f"read_aiger sm01.aig; print_stats; pdr -T {TIMEOUT - 60}"]]
-    log = ""
-    outcome = "proof undecided"
     for command in steps:
-        try:
-            result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIMEOUT,
-                                    env=environment)
-        except subprocess.TimeoutExpired:
-            outcome = "proof timed out"
-            break
-        log += result.stdout + result.stderr
+        result = run_step(command, copy, log)
+        if result is None:
+            return "timed out"
         if result.returncode != 0:
-            outcome = "proof error"
-            break
+            return "error"
         if "Networks are equivalent" in result.stdout or "Property proved" in result.stdout:
-            outcome = "proved equivalent"
-            break
+            return "proved"
         if "Networks are not equivalent" in result.stdout or "was asserted in frame" in result.stdout:
-            outcome = "not equivalent"
-            break
+            return "not equivalent"
         if command[0] == "yosys-abc" and not (copy / "sm01.aig").exists():
             break
-    (copy / "mutant.log").write_text(log)
+    return "undecided"
+
+
+def prove(row, copy, scope):
+    """Prove the row with eqy, and where eqy leaves it open, with a miter of the unit and ABC."""
+    log = []
+    patterns = unmatched_patterns().get(row["id"])
+    if patterns is None:
+        (copy / "mutant.log").write_text(f"row {row['id']} is missing from {UNMATCHED_FILE.name}\n")
+        return "proof error (row missing from unmatched.txt)"
+    eqy = prove_eqy(copy, scope, patterns, log)
+    if eqy == "proved":
+        outcome = "proved equivalent by eqy"
+    else:
+        miter = prove_miter(copy, scope, log)
+        if miter == "proved":
+            outcome = f"proved equivalent by the miter and ABC (eqy: {eqy})"
+        else:
+            outcome = f"not proved (eqy: {eqy}, miter: {miter})"
+    (copy / "mutant.log").write_text("".join(log))
     return outcome
 
 
@@ -196,12 +296,9 @@ def run(row):
         row["seconds"] = time.monotonic() - start
         return row, outcome
     command = ["make", "--no-print-directory", "-C", str(copy), f'test-{row["test"]}']
-
-    # Keep the caller's make settings out of the copy, so that every copy builds in its own folder
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD_DIR")}
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT, env=environment)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT,
+                                env=clean_environment())
     except subprocess.TimeoutExpired:
         return row, "survived (wall-clock time-out)"
     log = result.stdout + result.stderr
@@ -210,38 +307,98 @@ def run(row):
     return row, judge(result.returncode, log)
 
 
+class Jobserver:
+    """Job slots of a calling make, so that the rows share the cores with the rest of its run."""
+
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        self.implicit = threading.Lock()
+        self.held = threading.local()
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=(?:fifo:(\S+)|(\d+),(\d+))", flags)
+        if not match:
+            return
+        try:
+            if match.group(1):
+                self.read_fd = os.open(match.group(1), os.O_RDONLY)
+                self.write_fd = os.open(match.group(1), os.O_WRONLY)
+            else:
+                self.read_fd, self.write_fd = int(match.group(2)), int(match.group(3))
+                os.fstat(self.read_fd)
+                os.fstat(self.write_fd)
+        except OSError:
+            self.read_fd = self.write_fd = None
+
+    def active(self):
+        return self.read_fd is not None
+
+    def acquire(self):
+        # Every process owns one slot without a token, and takes a token for each further row
+        if self.implicit.acquire(blocking=False):
+            self.held.token = None
+            return
+        self.held.token = os.read(self.read_fd, 1)
+
+    def release(self):
+        if self.held.token is None:
+            self.implicit.release()
+        else:
+            os.write(self.write_fd, self.held.token)
+
+
 def main():
     global WORK
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--id", type=int, action="append")
     parser.add_argument("--work", type=Path, default=WORK, help="folder for the copies and their logs")
     args = parser.parse_args()
     WORK = args.work.resolve()
 
     rows = [row for row in read_table() if row["test"] and not row["waiver"]]
+    # A drawn row without a test or a waiver is a check that cannot run, so it fails
+    untested = [row for row in read_table() if not row["test"] and not row["waiver"]]
     if args.id:
         rows = [row for row in rows if int(row["id"]) in args.id]
+        untested = [row for row in untested if int(row["id"]) in args.id]
     waived = [row for row in read_table() if row["waiver"]]
+    for row in untested:
+        print(f'mutants: {row["id"]:>3} {row["unit"]:<10} {row["file"]}:{row["line"]} no test named')
     if not rows:
         print("mutants: no rows with a catching test")
         return 1
     print(f"mutants: running {len(rows)} rows on {args.jobs} jobs, {len(waived)} waived")
+    if not prepare_stimulus(rows, args.jobs):
+        print(f"0 passed, {len(rows)} failed")
+        return 1
 
-    failures = 0
+    failures = len(untested)
     known = 0
     proved = 0
     # Start the proofs first, because they take longest, and report each row as it ends
     rows.sort(key=lambda row: not row["test"].startswith("equivalence:"))
+    jobserver = Jobserver()
+    if jobserver.active():
+        print("mutants: taking job slots from make", flush=True)
+
+    def run_in_slot(row):
+        if not jobserver.active():
+            return run(row)
+        jobserver.acquire()
+        try:
+            return run(row)
+        finally:
+            jobserver.release()
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for future in as_completed([pool.submit(run, row) for row in rows]):
+        for future in as_completed([pool.submit(run_in_slot, row) for row in rows]):
             row, outcome = future.result()
             # A survivor listed as a known issue is reported but does not fail the run
             note = ""
             if outcome == "survived" and row.get("known"):
                 note = f' (known issue: {row["known"]})'
                 known += 1
-            elif outcome == "proved equivalent":
+            elif outcome.startswith("proved equivalent"):
                 proved += 1
             elif outcome != "killed":
                 failures += 1
@@ -249,11 +406,14 @@ def main():
             check = row["test"] if row["test"].startswith("equivalence:") else f'test-{row["test"]}'
             print(f'mutants: {row["id"]:>3} {row["unit"]:<10} {row["file"]}:{line} '
                   f'{check}: {outcome}{note} ({row["seconds"]:.0f} s)', flush=True)
-    killed = len(rows) - failures - known - proved
+    killed = len(rows) + len(untested) - failures - known - proved
     print(f"mutants: {killed} killed, {proved} proved equivalent, {known} known survivors, "
           f"{len(waived)} waived")
     print(f"{killed + proved} passed, {failures} failed")
-    return 1 if failures else 0
+    if failures:
+        return 1
+    print("mutants: passed")
+    return 0
 
 
 if __name__ == "__main__":

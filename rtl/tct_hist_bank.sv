@@ -251,7 +251,7 @@ module tct_hist_bank
       data_extra_r <= read_extra;
     end
     if (data_pending_r) begin
-      result_r <= data_word + COUNT_W'(data_extra_r);
+      result_r <= data_word + COUNTER_W'(data_extra_r);
     end
   end
 

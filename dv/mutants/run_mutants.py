@@ -7,6 +7,7 @@ import difflib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -21,6 +22,8 @@ BUILD = (ROOT / os.environ.get("BUILD_DIR", "build")).resolve()
 WORK = BUILD / "mutants"
 COPY_ITEMS = ["Makefile", "tools", "rtl", "dv"]
 TIMEOUT = 900
+# Give eqy this long, after which the miter decides the row
+EQY_LIMIT = 600
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 EXIT_STATUS = re.compile(r"^simulator exit status (\d+)$", re.MULTILINE)
 WATCHDOG = re.compile(r"watchdog|timed out", re.IGNORECASE)
@@ -211,25 +214,29 @@ def eqy_config(copy, scope, patterns):
     return "\n".join(sections)
 
 
-def run_step(command, copy, log):
-    # Keep the temporary path short, because abc can hang on a long one
-    environment = dict(os.environ, TMPDIR="/tmp")
+def run_step(command, copy, log, limit=TIMEOUT, environment=None):
+    # Keep the temporary path short, because abc can hang on a long one. The step runs in its own
+    # process group, so that a time-out also stops the simulator or solvers that it started.
+    environment = dict(environment or os.environ, TMPDIR="/tmp")
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env=environment, start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIMEOUT,
-                                env=environment)
+        output, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
-        log.append(f"{command[0]}: timed out after {TIMEOUT} s\n")
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        log.append(f"{command[0]}: stopped after {limit} s\n")
         return None
-    log.append(result.stdout + result.stderr)
-    return result
+    log.append(output)
+    return subprocess.CompletedProcess(command, process.returncode, output, "")
 
 
 def prove_eqy(copy, scope, patterns, log):
     (copy / "equivalence.eqy").write_text(eqy_config(copy, scope, patterns))
-    result = run_step(["eqy", "-f", "-j", "1", "-d", "eqy", "equivalence.eqy"], copy, log)
+    result = run_step(["eqy", "-f", "-j", "1", "-d", "eqy", "equivalence.eqy"], copy, log, EQY_LIMIT)
     if result is None:
-        return "timed out"
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout + result.stderr:
+        return f"stopped after {EQY_LIMIT} s"
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
         return "proved"
     statuses = [path.read_text().split()[0] for path in (copy / "eqy" / "strategies").glob("*/*/status")
                 if path.read_text().split()]
@@ -296,15 +303,13 @@ def run(row):
         row["seconds"] = time.monotonic() - start
         return row, outcome
     command = ["make", "--no-print-directory", "-C", str(copy), f'test-{row["test"]}']
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIMEOUT,
-                                env=clean_environment())
-    except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock time-out)"
-    log = result.stdout + result.stderr
-    (copy / "mutant.log").write_text(log)
+    log = []
+    result = run_step(command, copy, log, environment=clean_environment())
+    (copy / "mutant.log").write_text("".join(log))
     row["seconds"] = time.monotonic() - start
-    return row, judge(result.returncode, log)
+    if result is None:
+        return row, "survived (wall-clock time-out)"
+    return row, judge(result.returncode, result.stdout)
 
 
 class Jobserver:

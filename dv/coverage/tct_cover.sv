@@ -10,7 +10,6 @@ module tct_timebase_cover
     input logic               i_synced,
     input logic               i_sync_mismatch,
     input logic               i_rel_valid,
-    input logic               i_realign,
     input logic [ALIGN_W-1:0] i_align_delay
 );
 
@@ -40,13 +39,14 @@ module tct_timebase_cover
   c_snapshot_with_clear :
   cover property (i_mon_snapshot && i_mon_clear);
 
-  // Realignment to a lower and to a higher ALIGN_DELAY. The cycle before must be out of reset,
+  // A lower and a higher ALIGN_DELAY taking effect. The delay in force changes ahead of the
+  // realignment pulse, so the change itself is covered. The cycle before must be out of reset,
   // because the remembered delay holds a random value until then.
   c_align_lowered :
-  cover property (i_rst_n ##1 i_realign && i_align_delay < align_delay_r);
+  cover property (i_rst_n ##1 i_align_delay < align_delay_r);
 
   c_align_raised :
-  cover property (i_rst_n ##1 i_realign && i_align_delay > align_delay_r);
+  cover property (i_rst_n ##1 i_align_delay > align_delay_r);
 
 endmodule
 
@@ -279,9 +279,10 @@ module tct_trig_out_cover
   c_word_latency_max :
   cover property (i_trig_valid && !i_trig_late && latency_r == LATENCY_W'(LATENCY_MAX));
 
-  // Reset asserted just after a word left, with later words in the ring
+  // Reset asserted just after a word left, with later words in the ring. The default disable
+  // would end the sequence at the reset, so it is turned off here.
   c_reset_after_word :
-  cover property (i_rst_n && i_trig_valid ##1 !i_rst_n);
+  cover property (disable iff (1'b0) i_rst_n && i_trig_valid ##1 !i_rst_n);
 
 endmodule
 
@@ -458,7 +459,6 @@ bind tct_timebase tct_timebase_cover u_cover (
     .i_synced       (o_synced),
     .i_sync_mismatch(o_sync_mismatch),
     .i_rel_valid    (o_rel_valid),
-    .i_realign      (o_realign),
     .i_align_delay  (o_align_delay)
 );
 

@@ -39,6 +39,8 @@ tct_readout_queue.sv
 tct_readout_reader.sv
 tct_readout_ring.sv
 tct_readout_writer.sv
+tct_reset_sync.sv
+tct_reset_tree.sv
 tct_seed.sv
 tct_seed_history.sv
 tct_seed_time.sv
@@ -46,5 +48,6 @@ tct_seed_window.sv
 tct_single.sv
 tct_timebase.sv
 tct_trig_out.sv
+tct_trig_ring.sv
 tct_trig_scaler.sv
 tct_top.sv

@@ -4,5 +4,10 @@ trig_out/tct_trig_out_sva.sv
 readout/tct_readout_sva.sv
 commit/tct_commit_sva.sv
 commit/tct_commit_frame_sva.sv
+commit/tct_commit_trig_sva.sv
+commit/tct_commit_mc_sva.sv
+commit/tct_commit_hodo_sva.sv
+commit/tct_commit_single_sva.sv
+commit/tct_commit_hist_sva.sv
 calib/tct_calib_round_ref.sv
 calib/tct_calib_sva.sv

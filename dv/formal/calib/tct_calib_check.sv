@@ -11,8 +11,6 @@ module tct_calib_check
 );
 
   localparam int WIDE_W = 48;
-  localparam int DIFF_LOW_W = 12;
-  localparam int GAIN_LOW_W = 8;
   localparam int QUARTERS = 4;
 
   // Cycles from the inputs to the difference, and from the partial products to the energy
@@ -27,6 +25,7 @@ module tct_calib_check
   logic signed [     WIDE_W-1:0]             stage_pedestal;
   logic signed [     WIDE_W-1:0]             stage_nsamples;
   logic signed [     WIDE_W-1:0]             stage_diff;
+  logic signed [     WIDE_W-1:0]             stage_gain;
   logic signed [     WIDE_W-1:0]             stage_diff_low;
   logic signed [     WIDE_W-1:0]             stage_diff_high;
   logic signed [     WIDE_W-1:0]             stage_gain_low;
@@ -60,10 +59,16 @@ module tct_calib_check
 
   // Halves of the difference register and bytes of the gain that came with it
   assign stage_diff = WIDE_W'(u_dut.diff_r);
-  assign stage_diff_low = stage_diff & ((WIDE_W'(1) <<< DIFF_LOW_W) - 1);
-  assign stage_diff_high = stage_diff >>> DIFF_LOW_W;
-  assign stage_gain_low = WIDE_W'(gain_r[DIFF_DELAY-1]) % 256;
-  assign stage_gain_high = WIDE_W'(gain_r[DIFF_DELAY-1]) / 256;
+  assign stage_gain = WIDE_W'(gain_r[DIFF_DELAY-1]);
+
+  tct_calib_split u_split (
+      .i_diff     (stage_diff),
+      .i_gain     (stage_gain),
+      .o_diff_low (stage_diff_low),
+      .o_diff_high(stage_diff_high),
+      .o_gain_low (stage_gain_low),
+      .o_gain_high(stage_gain_high)
+  );
 
   // Products of the halves and partial products as wide numbers
   assign stage_quarter[0] = WIDE_W'(u_dut.low_by_low_r);

@@ -27,9 +27,12 @@ module tct_readout_ring
     output index_entry_t [             1:0] o_index_entry
 );
 
+  localparam int GROUP_SLOTS = 1 << GROUP_INDEX_W;
+
   logic         [   ROW_GROUPS-1:0]                   group_en;
   logic         [ INDEX_ADDR_W-1:0]                   group_addr;
   group_t       [   ROW_GROUPS-1:0]                   group_rdata;
+  group_t       [  GROUP_SLOTS-1:0]                   group_slot;
   logic                                               group_read_r;
   logic         [GROUP_INDEX_W-1:0]                   group_index_r;
   group_t                                             group_r;
@@ -38,6 +41,13 @@ module tct_readout_ring
   index_entry_t [              1:0]                   bank_rdata;
   logic         [ INDEX_ADDR_W-2:0]                   next_row;
   logic                                               first_bank_r;
+
+  // A row must be whole groups
+  if (ROW_WORDS % GROUP_WORDS != 0) begin : g_group_check
+    $error(
+        "tct_readout_ring: a row of %0d words is not whole groups of %0d", ROW_WORDS, GROUP_WORDS
+    );
+  end
 
   // One memory per group of words, so a read wakes one of them
   assign group_addr = i_row_we ? i_row : i_group_row;
@@ -68,12 +78,21 @@ module tct_readout_ring
     end
   end
 
+  // Pad the group mux to a power of two with zeros, so that no index falls past the last group
+  for (genvar slot = 0; slot < GROUP_SLOTS; slot++) begin : g_slot
+    if (slot < ROW_GROUPS) begin : g_group
+      assign group_slot[slot] = group_rdata[slot];
+    end else begin : g_spare
+      assign group_slot[slot] = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_group_re) begin
       group_index_r <= i_group_index;
     end
     if (group_read_r) begin
-      group_r <= group_rdata[group_index_r];
+      group_r <= group_slot[group_index_r];
     end
   end
 
@@ -126,6 +145,10 @@ module tct_readout_ring
 
   a_index_read_phase :
   assert property (i_index_re |-> i_phase);
+
+  // The group count need not be a power of two, so the index must stay in the row
+  a_group_index_range :
+  assert property (i_group_re |-> int'(i_group_index) < ROW_GROUPS);
 
   a_groups_with_row :
   assert property (i_group_we != '0 |-> i_row_we);

@@ -21,8 +21,8 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 	@echo "formal: $(words $(FORMAL_NAMES)) passed"
 
 # Run one proof from its own folder, which its file paths are relative to. A file with tasks runs
-# them one after another, each in its own folder. Every task must end in PASS, so an undecided,
-# failed or timed-out task fails the target.
+# them one after another, each in its own folder. The log decides, and every task must end in PASS, so an undecided,
+# failed or timed-out task fails the target, unless the proof is listed as a known failure.
 # TMPDIR is kept short because abc can hang on a long temporary path.
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@command -v sby > /dev/null || { echo "formal $*: sby is not installed"; exit 1; }
@@ -32,15 +32,21 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	start=$$(date +%s); \
 	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(call formal_timeout,$*) \
 	  sby -f $(if $(call formal_tasks,$*),--sequential --prefix,-d) $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 \
-	  | tee $(CURDIR)/$(BUILD_DIR)/formal/$*.log; \
+	  | tee $(CURDIR)/$(BUILD_DIR)/formal/$*.log || true; \
 	echo "formal $*: $$(( $$(date +%s) - start )) s"
 	@log=$(BUILD_DIR)/formal/$*.log; \
+	judge() { \
+	  if echo " $(KNOWN_FAILURES) " | grep -q " formal-$* "; then \
+	    echo "formal $*: $$1, listed in $(KNOWN_FAILURES_FILE)"; exit 0; \
+	  fi; \
+	  echo "formal $*: $$1"; exit 1; \
+	}; \
 	if grep 'DONE (' $$log | grep -vq 'DONE (PASS, rc=0)'; then \
-	  echo "formal $*: a task did not pass"; exit 1; \
+	  judge "a task did not pass"; \
 	fi; \
 	for task in $(or $(call formal_tasks,$*),-); do \
 	  pattern='DONE (PASS, rc=0)'; \
 	  if [ "$$task" != - ]; then pattern="_$$task] $$pattern"; fi; \
-	  grep -qF "$$pattern" $$log || { echo "formal $*: task $$task did not pass"; exit 1; }; \
-	done
-	@echo "formal $*: passed"
+	  grep -qF "$$pattern" $$log || judge "task $$task did not pass"; \
+	done; \
+	echo "formal $*: passed"

@@ -223,15 +223,16 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        gated low in reset at the port. The transfer completes once, after reset,
        with the state after reset. This is now specified.
      - ``test-top-reset_held_apb`` (a read and a write set up in the last cycle in
-       reset, which take the same path). A transfer set up in the cycle before
-       reset is not covered.
+       reset), ``test-top-reset_held_before`` (a write set up in the cycle before
+       reset, read back after it)
    * - 23
      - A histogram read held over reset completed in one cycle by "APB
        transfers" and in another by "Concurrent requests".
      - Low
      - Both sections now give the RTL's cycle: ``PREADY`` rises in the third
        cycle after reset, after the read's one wait state.
-     - Not covered. No scenario holds a histogram read over reset.
+     - ``test-top-reset_held_before`` (a histogram read set up in the cycle
+       before reset)
    * - 24
      - The sync pulse at the pin in cycle ``s`` reaches the logic in ``s+1``. A
        ``COMMIT`` write or a ``FRAME`` or ``SYNC_STATUS`` read set up in ``s`` or
@@ -241,7 +242,7 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        the sync and one set up in ``s+1`` the synchronized state. A ``COMMIT``
        write with its access phase in ``s`` is refused, and one set up in ``s``
        or later is taken with ``C = S + 72``.
-     - Not covered. No scenario places a read or a commit at the sync pulse.
+     - ``test-top-sync_apb_edges``
    * - 25
      - A reset in mid-event drops ``o_axis_tvalid`` without a handshake, the event
        ends without trailer or ``o_axis_tlast``, and event numbers restart. None

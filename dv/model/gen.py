@@ -859,7 +859,9 @@ class Generator:
         after = start + length + RESET_PIN_DELAY
         self.log(f"reset pin low in cycles {start} to {start + length - 1}, block in reset up to cycle {after - 1}")
         held = item.get("held_apb")
-        if held == "write":
+        if held in ("write_before", "hist_before"):
+            self.held_before_reset(item, start, after)
+        elif held == "write":
             # Set up in the last cycle in reset, so the transfer is held until reset ends
             self.apb.append(Transfer(after - 1, True, regs.GEO_COL + 4, 0x1234))
         elif held:
@@ -868,7 +870,10 @@ class Generator:
             self.apb.append(Transfer(after, False, regs.ID, 0))
         self.first_after_reset.append(after)
         self.next_apb = after + APB_SPACING
-        if held == "write":
+        if held == "write_before":
+            # Read back in the first free setup cycle, right after the held write completes
+            self.next_apb = after + 2
+        if held in ("write", "write_before"):
             self.read(regs.GEO_COL + 4)
         self.read(regs.SYNC_STATUS)
         sync_cycle = after + item.get("sync_after", 20)
@@ -878,9 +883,12 @@ class Generator:
             sync_cycle += 1
         self.block_sync_frame = self.counter_at(sync_cycle)
         self.sync.append((sync_cycle, self.block_sync_frame & 0xFFFF))
+        if "at_sync" in item:
+            self.transfers_at_sync(item["at_sync"], sync_cycle)
         if item.get("edge_pulses"):
             self.edge_pulses(start, after, length)
-        self.pending_until = 0
+        if "at_sync" not in item:
+            self.pending_until = 0
         self.next_apb = max(self.next_apb, sync_cycle + 2)
         self.read(regs.CAL_TABLE + 4 * 7)
         physics_start = self.program(self.block_sync_frame)
@@ -890,6 +898,49 @@ class Generator:
         if "sync_frame" in item:
             self.resync(item, start, physics_start)
         return physics_start
+
+    def held_before_reset(self, item, start, after):
+        """A write or histogram read set up in the cycle before the block enters reset"""
+        setup = start + RESET_PIN_DELAY - 1
+        if item["held_apb"] == "write_before":
+            transfer = Transfer(setup, True, regs.GEO_COL + 4, 0x1234)
+        else:
+            col, row = item["hist_crystal"]
+            address = regs.HIST_RATE + 4 * self.build.crystal(col, row)
+
+            # Read the bin once before reset too, so the held read shows the cleared count
+            if self.apb and self.apb[-1].cycle > setup - 9:
+                raise SystemExit(f"gen: the bin cannot be read in cycle {setup - 6}")
+            self.apb.append(Transfer(setup - 6, False, address, 0))
+            transfer = Transfer(setup, False, address, 0)
+        if self.apb and self.apb[-1].cycle > setup - 3:
+            raise SystemExit(f"gen: the transfer in cycle {self.apb[-1].cycle} meets the one held over reset")
+        self.apb.append(transfer)
+        self.log(f"{'write' if transfer.write else 'read'} of {transfer.address:04x} set up in cycle {setup}, "
+                 f"held until reset ends in cycle {after - 1}")
+
+    def transfers_at_sync(self, transfers, sync_cycle):
+        """COMMIT writes and register reads set up at a fixed offset from the sync pulse"""
+        self.pending_until = 0
+        for offset, op, *name in transfers:
+            cycle = sync_cycle + offset
+            if self.next_apb > cycle:
+                raise SystemExit(f"gen: APB is busy in cycle {cycle}, {offset} from the sync pulse")
+            if op == "C":
+                self.write(regs.COMMIT, 1, at=cycle)
+
+                # Keep the programming clear of a commit that is taken
+                if offset >= 0:
+                    frame = self.block_sync_frame + COMMIT_LEAD
+                    self.pending_until = self.cycle_of(frame + COMMIT_HOLD + 48)
+                self.log(f"COMMIT set up in cycle {cycle}, {offset} from the sync pulse")
+            else:
+                self.read(getattr(regs, name[0]), at=cycle)
+                self.log(f"{name[0]} read set up in cycle {cycle}, {offset} from the sync pulse")
+            self.next_apb = cycle + 2
+
+        # Program only once a commit taken at the pulse has cleared
+        self.next_apb = max(self.next_apb, self.pending_until + 2)
 
     def edge_pulses(self, start, after, length):
         """Sync pulses in the four cycles after each edge of the reset pin and a record in its last cycle"""

@@ -196,12 +196,13 @@ class Model:
         setup_at = {}
         for transfer in transfers:
             setup = transfer.cycle
-            if setup in reset_cycles:
+            waits = 1 if not transfer.write and self.regmap.kind(transfer.address) == "hist" else 0
+            if any(c in reset_cycles for c in range(setup, setup + waits + 2)):
                 # Held with PREADY low, then run as if set up in the first cycle after reset
+                while setup not in reset_cycles:
+                    setup += 1
                 while setup in reset_cycles:
                     setup += 1
-            elif setup + 1 in reset_cycles:
-                raise AmbiguousStimulus(f"APB transfer in cycle {transfer.cycle} meets a reset")
             if setup in setup_at:
                 raise AmbiguousStimulus(f"two APB transfers set up in cycle {setup}")
             setup_at[setup] = transfer
@@ -738,8 +739,9 @@ class Model:
             pending = int(self.is_pending(cycle))
             return pending | int(self.refused) << 1 | (self.commit_frame & 0xFFFF) << 16
         if address == regs.FRAME:
+            # Leave the counter unchecked before sync, where the specification gives no value
             if not self.synced:
-                return 0
+                return None
             return (self.counter & 0xFFFF) | (self.released_up_to & 0xFFFF) << 16
         if address == regs.SYNC_STATUS:
             return int(self.synced) | int(self.mismatch) << 1 | (self.sync_frame & 0xFFFF) << 16
@@ -807,6 +809,10 @@ class Model:
             return
         transfer.error = 0
         value = self.read_value(address, access)
+
+        # Take the time base as it was in the setup cycle, so reads at the sync pulse are checked
+        if address in (regs.FRAME, regs.SYNC_STATUS) and transfer.setup_value is not None:
+            value = transfer.setup_value
         if value is None or value != transfer.setup_value:
             transfer.expect = "-"
         else:
@@ -864,10 +870,14 @@ class Model:
             self.refused = True
             self.irq(regs.IRQ_COMMIT_REFUSED, cycle)
             return
+        # Refuse a request whose access phase is the sync pulse cycle or earlier
+        if not self.synced or cycle <= self.sync_cycle:
+            self.refused = True
+            self.irq(regs.IRQ_COMMIT_REFUSED, cycle)
+            self.log(f"commit in cycle {cycle} refused before sync")
+            return
         if self.release_cycle:
             raise AmbiguousStimulus(f"COMMIT written in cycle {cycle}, in which a frame is released")
-        if not self.synced:
-            raise AmbiguousStimulus(f"COMMIT written in cycle {cycle} before sync")
         frame = self.released_up_to + COMMIT_LEAD
         config = regs.copy_config(self.shadow)
         commit = Commit(frame, config, Settings(self.build, config), cycle)

@@ -149,11 +149,14 @@ module tct_tb_apb_master
     o_pprot   = '0;
     @(negedge i_clk);
 
-    // Access phase until ready, a transfer held over from reset waiting once more after it
+    // Access phase until ready, a transfer held over reset waiting once more after it
     o_penable = 1'b1;
     forever begin
       @(posedge i_clk);
       if (i_pready === 1'b1) break;
+
+      // Count a transfer that meets reset in its access phase as held
+      if (i_rst_n !== 1'b1) held = 1'b1;
       if (i_rst_n === 1'b1) wait_states++;
       waited++;
       if (waited > WAIT_LIMIT) break;

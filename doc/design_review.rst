@@ -196,8 +196,9 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        the macro count. The specification gives the bound within which a window
        is complete at full load, and frames beyond it are left out with
        ``DATA_LOST`` and never replaced by newer words.
-     - Not covered. No scenario runs a 63-frame window at full load and
-       ``LATENCY`` 1,024.
+     - ``test-top-full_load_window_loss`` (the bound in the small build, where a
+       63-frame window at ``LATENCY`` 1,024 loses frames only behind an event
+       in progress)
    * - 21
      - A full-load event of five frames is 213 words in the large build (166 in
        the small build), so the stream sustains one accept per about 106 frames.
@@ -211,7 +212,7 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        same figures.
      - ``test-top-full_load_accepts`` and
        ``test-top-full_load_accepts_latency_max`` (accepts within the rate, every
-       event complete). The bound itself is not covered.
+       event complete), ``test-top-full_load_window_loss`` (the bound)
    * - 22
      - An APB transfer set up in cycle ``p+3`` has its access phase in ``p+4``,
        the first cycle in reset, and the master holds ``PSEL`` and ``PENABLE``.

@@ -738,6 +738,8 @@ class Generator:
                 self.directed_burst(item, frame)
             elif kind == "full_load":
                 self.directed_full_load(item, frame)
+            elif kind == "accept_pair":
+                self.directed_accept_pair(item, frame)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
             elif kind == "calib_ties":
@@ -845,6 +847,15 @@ class Generator:
                     placed.append((col, row))
                 for col, row in placed:
                     self.deposit_exact(f, col, row, self.rng.randint(150, 3000))
+
+    def directed_accept_pair(self, item, frame):
+        """Two accepts a given number of frames apart, with every frame of both windows at full load"""
+        before, after = self.case["ro_before"], self.case["ro_after"]
+        second = frame + item["gap"]
+        self.directed_full_load({"per_half": item["per_half"], "frames": second + after + 3 - (frame - before - 2)},
+                                frame - before - 2)
+        self.directed_accepts += [frame, second]
+        self.log(f"accepts for frames {frame} and {second}, full load from frame {frame - before - 2}")
 
     def directed_reset(self, item, frame):
         """Reset in mid-traffic, then sync, program and commit again"""
@@ -1178,6 +1189,7 @@ class Generator:
 
     def stimulus(self):
         stim = Stimulus(self.cycles, self.case["seed"], self.case["backpressure"])
+        stim.window_rule = self.case.get("window_rule", False)
         stim.links = self.link_words
         stim.sync = self.sync + [(self.sync_cycle, self.sync_frame & 0xFFFF)]
         stim.sync.sort()
@@ -1232,6 +1244,8 @@ def write_files(stim, folder):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "params.txt"), "w") as handle:
         handle.write(f"CYCLES {stim.cycles}\nSEED {stim.seed}\nBACKPRESSURE {stim.backpressure}\n")
+        if stim.window_rule:
+            handle.write("WINDOW_RULE 1\n")
     with open(os.path.join(folder, "links.txt"), "w") as handle:
         for cycle, link, word in stim.links:
             handle.write(f"{cycle} {link} {word:08x}\n")
@@ -1279,6 +1293,13 @@ def main():
             return 1
     if not generator.check_link_expectations(model):
         return 1
+
+    # A case of the full-load rule must lose at least one frame, or it checks nothing of the bound
+    if stim.window_rule:
+        lost = sum(1 for event in model.events if event.absent is not None)
+        generator.log(f"{lost} of {len(model.events)} events have a frame that the full-load bound loses")
+        if not lost:
+            return 1
     stim.apb = model.apb_results
     write_files(stim, args.out)
     generator.log(f"wrote {args.out}")

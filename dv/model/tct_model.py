@@ -34,6 +34,10 @@ HIST_TOP = 13
 SLOW_WORD_PERCENT = 150
 SLOW_START = 8
 
+# Cycles by which the header may trail the fast estimate, and the margin of the full-load rule
+HEADER_SLACK = 0
+WINDOW_MARGIN = 4
+
 
 @dataclass
 class Transfer:
@@ -56,6 +60,7 @@ class Stimulus:
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
     l1a: list = field(default_factory=list)
+    window_rule: bool = False
 
 
 @dataclass
@@ -79,6 +84,8 @@ class Accept:
     words: list = None
     lossy: bool = False
     lost: bool = False
+    keep: int = None
+    absent: int = None
 
 
 class Model:
@@ -679,6 +686,8 @@ class Model:
         self.last_fast_start = accept.fast_start
         self.last_slow_start = accept.slow_start
         dropped = 1 if (fast_flag or slow_flag) else 0
+        if self.stim.window_rule and self.stim.backpressure == 0:
+            self.window_rule(accept)
         s = accept.settings
         count = len(accept.words)
         accept.words = ([header_word(dropped, accept.number, accept.frame, s.before, s.after)]
@@ -704,6 +713,38 @@ class Model:
             reach = self.ring_position + (8 + 2 * b.num_singles) * (frames_per_event // 2 + 2)
             if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
                 accept.lossy = True
+
+    def window_rule(self, accept):
+        """Records that must arrive and the first that must be lost, by the bound of "Full load"
+
+        Frame f is rewritten when frame f + INDEX_FRAMES is written, 2 * INDEX_FRAMES cycles after f.
+        Its last record leaves in the header cycle plus the records up to it, so frames are kept while
+        that stays ahead of the rewrite and the first frame behind it by more than the margin is lost.
+        Prediction stops at a frame near the bound, because the reader then skips words.
+        """
+        s = accept.settings
+        read = 0
+        keep = 0
+        for f in range(accept.frame - s.before, accept.frame + s.after + 1):
+            entry = self.ring_frames.get(f)
+            if entry is None or not entry[3]:
+                break
+            count = len(entry[1])
+            if count == 0:
+                continue
+            read += count
+            rewrite = entry[2] + 2 * self.build.index_frames
+            if accept.fast_start + HEADER_SLACK + read + WINDOW_MARGIN <= rewrite:
+                keep += count
+                continue
+            if accept.fast_start + read > rewrite + WINDOW_MARGIN:
+                accept.absent = keep + count - 1
+                accept.lossy = True
+                accept.lost = True
+                self.log(f"event {accept.number} of frame {accept.frame}: frame {f} is lost, "
+                         f"its last record leaves {accept.fast_start + read - rewrite} cycles after the rewrite")
+            break
+        accept.keep = min(keep, s.word_limit)
 
     def check_events_done(self, cycles):
         for accept in self.queue + self.events:
@@ -904,6 +945,7 @@ def read_stimulus(folder):
     if "CYCLES" not in params:
         raise SystemExit(f"model: {folder}/params.txt has no CYCLES")
     stim = Stimulus(int(params["CYCLES"]), int(params.get("SEED", 1)), int(params.get("BACKPRESSURE", 0)))
+    stim.window_rule = params.get("WINDOW_RULE", "0") == "1"
     stim.links = [(int(c), int(l), int(r, 16)) for c, l, r in read_lines(os.path.join(folder, "links.txt"))]
     stim.sync = [(int(c), int(f)) for c, f in read_lines(os.path.join(folder, "sync.txt"))]
     stim.resets = [(int(c), int(n)) for c, n in read_lines(os.path.join(folder, "reset.txt"))]
@@ -921,7 +963,8 @@ def write_expected(model, folder):
             handle.write(f"{cycle} {frame} {word:08x} {late}\n")
     with open(os.path.join(folder, "expect_events.txt"), "w") as handle:
         for event in model.events:
-            handle.write(f"{event.number} {int(event.lossy)}\n")
+            rule = "" if event.keep is None else f" {event.keep} {-1 if event.absent is None else event.absent}"
+            handle.write(f"{event.number} {int(event.lossy)}{rule}\n")
             for word in event.words:
                 handle.write(f"{word:016x}\n")
             handle.write("END\n")

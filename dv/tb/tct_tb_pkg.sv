@@ -336,6 +336,8 @@ package tct_tb_pkg;
   typedef struct {
     int number;
     bit lossy;
+    int keep;
+    int absent;
     word_queue_t words;
   } event_t;
 
@@ -580,11 +582,20 @@ package tct_tb_pkg;
       logic [63:0] hex;
       while (reader.next()) begin
         if (!open) begin
-          if (!reader.expect_fields(2)) continue;
+          // Take the records that must arrive and the one that must be lost as optional fields
+          if (reader.fields.size() != 4 && !reader.expect_fields(2)) continue;
           if (!reader.dec_field(0, value)) continue;
           entry.number = int'(value);
           if (!reader.dec_field(1, value)) continue;
-          entry.lossy = value[0];
+          entry.lossy  = value[0];
+          entry.keep   = 0;
+          entry.absent = -1;
+          if (reader.fields.size() == 4) begin
+            if (!reader.dec_field(2, value)) continue;
+            entry.keep = int'(value);
+            if (!reader.dec_field(3, value)) continue;
+            entry.absent = int'(value);
+          end
           entry.words.delete();
           open = 1'b1;
         end else if (reader.fields[0] == "END") begin
@@ -660,6 +671,15 @@ package tct_tb_pkg;
       trailer = words[$];
       expected_trailer = entry.words[$];
 
+      // Check the records that the full-load bound keeps
+      for (int i = 0; i < entry.keep; i++) begin
+        if (i >= records.size() || records[i] !== expected_records[i]) begin
+          item_fail(ITEM_EVENT, $sformatf(
+                    "%s: record %0d of %0d that must arrive is missing", label(entry), i, entry.keep));
+          return 1'b0;
+        end
+      end
+
       // Match records in order against the expected window
       foreach (records[i]) begin
         while (next_record < expected_records.size() && expected_records[next_record] !== records[i]) begin
@@ -669,6 +689,12 @@ package tct_tb_pkg;
           item_fail(
               ITEM_EVENT, $sformatf(
               "%s: record %0d (%016h) is not in the expected window", label(entry), i, records[i]));
+          return 1'b0;
+        end
+        if (next_record == entry.absent) begin
+          item_fail(ITEM_EVENT, $sformatf(
+                    "%s: record %0d of the window arrived, the full-load bound has it lost",
+                    label(entry), entry.absent));
           return 1'b0;
         end
         next_record++;

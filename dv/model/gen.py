@@ -738,6 +738,8 @@ class Generator:
                 self.directed_burst(item, frame)
             elif kind == "full_load":
                 self.directed_full_load(item, frame)
+            elif kind == "accept_pair":
+                self.directed_accept_pair(item, frame)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
             elif kind == "calib_ties":
@@ -846,6 +848,15 @@ class Generator:
                 for col, row in placed:
                     self.deposit_exact(f, col, row, self.rng.randint(150, 3000))
 
+    def directed_accept_pair(self, item, frame):
+        """Two accepts a given number of frames apart, with every frame of both windows at full load"""
+        before, after = self.case["ro_before"], self.case["ro_after"]
+        second = frame + item["gap"]
+        self.directed_full_load({"per_half": item["per_half"], "frames": second + after + 3 - (frame - before - 2)},
+                                frame - before - 2)
+        self.directed_accepts += [frame, second]
+        self.log(f"accepts for frames {frame} and {second}, full load from frame {frame - before - 2}")
+
     def directed_reset(self, item, frame):
         """Reset in mid-traffic, then sync, program and commit again"""
         length = item["length"]
@@ -859,7 +870,9 @@ class Generator:
         after = start + length + RESET_PIN_DELAY
         self.log(f"reset pin low in cycles {start} to {start + length - 1}, block in reset up to cycle {after - 1}")
         held = item.get("held_apb")
-        if held == "write":
+        if held in ("write_before", "hist_before"):
+            self.held_before_reset(item, start, after)
+        elif held == "write":
             # Set up in the last cycle in reset, so the transfer is held until reset ends
             self.apb.append(Transfer(after - 1, True, regs.GEO_COL + 4, 0x1234))
         elif held:
@@ -868,7 +881,10 @@ class Generator:
             self.apb.append(Transfer(after, False, regs.ID, 0))
         self.first_after_reset.append(after)
         self.next_apb = after + APB_SPACING
-        if held == "write":
+        if held == "write_before":
+            # Read back in the first free setup cycle, right after the held write completes
+            self.next_apb = after + 2
+        if held in ("write", "write_before"):
             self.read(regs.GEO_COL + 4)
         self.read(regs.SYNC_STATUS)
         sync_cycle = after + item.get("sync_after", 20)
@@ -878,9 +894,12 @@ class Generator:
             sync_cycle += 1
         self.block_sync_frame = self.counter_at(sync_cycle)
         self.sync.append((sync_cycle, self.block_sync_frame & 0xFFFF))
+        if "at_sync" in item:
+            self.transfers_at_sync(item["at_sync"], sync_cycle)
         if item.get("edge_pulses"):
             self.edge_pulses(start, after, length)
-        self.pending_until = 0
+        if "at_sync" not in item:
+            self.pending_until = 0
         self.next_apb = max(self.next_apb, sync_cycle + 2)
         self.read(regs.CAL_TABLE + 4 * 7)
         physics_start = self.program(self.block_sync_frame)
@@ -890,6 +909,49 @@ class Generator:
         if "sync_frame" in item:
             self.resync(item, start, physics_start)
         return physics_start
+
+    def held_before_reset(self, item, start, after):
+        """A write or histogram read set up in the cycle before the block enters reset"""
+        setup = start + RESET_PIN_DELAY - 1
+        if item["held_apb"] == "write_before":
+            transfer = Transfer(setup, True, regs.GEO_COL + 4, 0x1234)
+        else:
+            col, row = item["hist_crystal"]
+            address = regs.HIST_RATE + 4 * self.build.crystal(col, row)
+
+            # Read the bin once before reset too, so the held read shows the cleared count
+            if self.apb and self.apb[-1].cycle > setup - 9:
+                raise SystemExit(f"gen: the bin cannot be read in cycle {setup - 6}")
+            self.apb.append(Transfer(setup - 6, False, address, 0))
+            transfer = Transfer(setup, False, address, 0)
+        if self.apb and self.apb[-1].cycle > setup - 3:
+            raise SystemExit(f"gen: the transfer in cycle {self.apb[-1].cycle} meets the one held over reset")
+        self.apb.append(transfer)
+        self.log(f"{'write' if transfer.write else 'read'} of {transfer.address:04x} set up in cycle {setup}, "
+                 f"held until reset ends in cycle {after - 1}")
+
+    def transfers_at_sync(self, transfers, sync_cycle):
+        """COMMIT writes and register reads set up at a fixed offset from the sync pulse"""
+        self.pending_until = 0
+        for offset, op, *name in transfers:
+            cycle = sync_cycle + offset
+            if self.next_apb > cycle:
+                raise SystemExit(f"gen: APB is busy in cycle {cycle}, {offset} from the sync pulse")
+            if op == "C":
+                self.write(regs.COMMIT, 1, at=cycle)
+
+                # Keep the programming clear of a commit that is taken
+                if offset >= 0:
+                    frame = self.block_sync_frame + COMMIT_LEAD
+                    self.pending_until = self.cycle_of(frame + COMMIT_HOLD + 48)
+                self.log(f"COMMIT set up in cycle {cycle}, {offset} from the sync pulse")
+            else:
+                self.read(getattr(regs, name[0]), at=cycle)
+                self.log(f"{name[0]} read set up in cycle {cycle}, {offset} from the sync pulse")
+            self.next_apb = cycle + 2
+
+        # Program only once a commit taken at the pulse has cleared
+        self.next_apb = max(self.next_apb, self.pending_until + 2)
 
     def edge_pulses(self, start, after, length):
         """Sync pulses in the four cycles after each edge of the reset pin and a record in its last cycle"""
@@ -1127,6 +1189,7 @@ class Generator:
 
     def stimulus(self):
         stim = Stimulus(self.cycles, self.case["seed"], self.case["backpressure"])
+        stim.window_rule = self.case.get("window_rule", False)
         stim.links = self.link_words
         stim.sync = self.sync + [(self.sync_cycle, self.sync_frame & 0xFFFF)]
         stim.sync.sort()
@@ -1181,6 +1244,8 @@ def write_files(stim, folder):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "params.txt"), "w") as handle:
         handle.write(f"CYCLES {stim.cycles}\nSEED {stim.seed}\nBACKPRESSURE {stim.backpressure}\n")
+        if stim.window_rule:
+            handle.write("WINDOW_RULE 1\n")
     with open(os.path.join(folder, "links.txt"), "w") as handle:
         for cycle, link, word in stim.links:
             handle.write(f"{cycle} {link} {word:08x}\n")
@@ -1228,6 +1293,13 @@ def main():
             return 1
     if not generator.check_link_expectations(model):
         return 1
+
+    # A case of the full-load rule must lose at least one frame, or it checks nothing of the bound
+    if stim.window_rule:
+        lost = sum(1 for event in model.events if event.absent is not None)
+        generator.log(f"{lost} of {len(model.events)} events have a frame that the full-load bound loses")
+        if not lost:
+            return 1
     stim.apb = model.apb_results
     write_files(stim, args.out)
     generator.log(f"wrote {args.out}")

@@ -34,6 +34,10 @@ HIST_TOP = 13
 SLOW_WORD_PERCENT = 150
 SLOW_START = 8
 
+# Cycles by which the header may trail the fast estimate, and the margin of the full-load rule
+HEADER_SLACK = 0
+WINDOW_MARGIN = 4
+
 
 @dataclass
 class Transfer:
@@ -56,6 +60,7 @@ class Stimulus:
     resets: list = field(default_factory=list)
     apb: list = field(default_factory=list)
     l1a: list = field(default_factory=list)
+    window_rule: bool = False
 
 
 @dataclass
@@ -79,6 +84,8 @@ class Accept:
     words: list = None
     lossy: bool = False
     lost: bool = False
+    keep: int = None
+    absent: int = None
 
 
 class Model:
@@ -196,12 +203,13 @@ class Model:
         setup_at = {}
         for transfer in transfers:
             setup = transfer.cycle
-            if setup in reset_cycles:
+            waits = 1 if not transfer.write and self.regmap.kind(transfer.address) == "hist" else 0
+            if any(c in reset_cycles for c in range(setup, setup + waits + 2)):
                 # Held with PREADY low, then run as if set up in the first cycle after reset
+                while setup not in reset_cycles:
+                    setup += 1
                 while setup in reset_cycles:
                     setup += 1
-            elif setup + 1 in reset_cycles:
-                raise AmbiguousStimulus(f"APB transfer in cycle {transfer.cycle} meets a reset")
             if setup in setup_at:
                 raise AmbiguousStimulus(f"two APB transfers set up in cycle {setup}")
             setup_at[setup] = transfer
@@ -678,6 +686,8 @@ class Model:
         self.last_fast_start = accept.fast_start
         self.last_slow_start = accept.slow_start
         dropped = 1 if (fast_flag or slow_flag) else 0
+        if self.stim.window_rule and self.stim.backpressure == 0:
+            self.window_rule(accept)
         s = accept.settings
         count = len(accept.words)
         accept.words = ([header_word(dropped, accept.number, accept.frame, s.before, s.after)]
@@ -703,6 +713,38 @@ class Model:
             reach = self.ring_position + (8 + 2 * b.num_singles) * (frames_per_event // 2 + 2)
             if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
                 accept.lossy = True
+
+    def window_rule(self, accept):
+        """Records that must arrive and the first that must be lost, by the bound of "Full load"
+
+        Frame f is rewritten when frame f + INDEX_FRAMES is written, 2 * INDEX_FRAMES cycles after f.
+        Its last record leaves in the header cycle plus the records up to it, so frames are kept while
+        that stays ahead of the rewrite and the first frame behind it by more than the margin is lost.
+        Prediction stops at a frame near the bound, because the reader then skips words.
+        """
+        s = accept.settings
+        read = 0
+        keep = 0
+        for f in range(accept.frame - s.before, accept.frame + s.after + 1):
+            entry = self.ring_frames.get(f)
+            if entry is None or not entry[3]:
+                break
+            count = len(entry[1])
+            if count == 0:
+                continue
+            read += count
+            rewrite = entry[2] + 2 * self.build.index_frames
+            if accept.fast_start + HEADER_SLACK + read + WINDOW_MARGIN <= rewrite:
+                keep += count
+                continue
+            if accept.fast_start + read > rewrite + WINDOW_MARGIN:
+                accept.absent = keep + count - 1
+                accept.lossy = True
+                accept.lost = True
+                self.log(f"event {accept.number} of frame {accept.frame}: frame {f} is lost, "
+                         f"its last record leaves {accept.fast_start + read - rewrite} cycles after the rewrite")
+            break
+        accept.keep = min(keep, s.word_limit)
 
     def check_events_done(self, cycles):
         for accept in self.queue + self.events:
@@ -738,8 +780,9 @@ class Model:
             pending = int(self.is_pending(cycle))
             return pending | int(self.refused) << 1 | (self.commit_frame & 0xFFFF) << 16
         if address == regs.FRAME:
+            # Leave the counter unchecked before sync, where the specification gives no value
             if not self.synced:
-                return 0
+                return None
             return (self.counter & 0xFFFF) | (self.released_up_to & 0xFFFF) << 16
         if address == regs.SYNC_STATUS:
             return int(self.synced) | int(self.mismatch) << 1 | (self.sync_frame & 0xFFFF) << 16
@@ -807,6 +850,10 @@ class Model:
             return
         transfer.error = 0
         value = self.read_value(address, access)
+
+        # Take the time base as it was in the setup cycle, so reads at the sync pulse are checked
+        if address in (regs.FRAME, regs.SYNC_STATUS) and transfer.setup_value is not None:
+            value = transfer.setup_value
         if value is None or value != transfer.setup_value:
             transfer.expect = "-"
         else:
@@ -864,10 +911,14 @@ class Model:
             self.refused = True
             self.irq(regs.IRQ_COMMIT_REFUSED, cycle)
             return
+        # Refuse a request whose access phase is the sync pulse cycle or earlier
+        if not self.synced or cycle <= self.sync_cycle:
+            self.refused = True
+            self.irq(regs.IRQ_COMMIT_REFUSED, cycle)
+            self.log(f"commit in cycle {cycle} refused before sync")
+            return
         if self.release_cycle:
             raise AmbiguousStimulus(f"COMMIT written in cycle {cycle}, in which a frame is released")
-        if not self.synced:
-            raise AmbiguousStimulus(f"COMMIT written in cycle {cycle} before sync")
         frame = self.released_up_to + COMMIT_LEAD
         config = regs.copy_config(self.shadow)
         commit = Commit(frame, config, Settings(self.build, config), cycle)
@@ -894,6 +945,7 @@ def read_stimulus(folder):
     if "CYCLES" not in params:
         raise SystemExit(f"model: {folder}/params.txt has no CYCLES")
     stim = Stimulus(int(params["CYCLES"]), int(params.get("SEED", 1)), int(params.get("BACKPRESSURE", 0)))
+    stim.window_rule = params.get("WINDOW_RULE", "0") == "1"
     stim.links = [(int(c), int(l), int(r, 16)) for c, l, r in read_lines(os.path.join(folder, "links.txt"))]
     stim.sync = [(int(c), int(f)) for c, f in read_lines(os.path.join(folder, "sync.txt"))]
     stim.resets = [(int(c), int(n)) for c, n in read_lines(os.path.join(folder, "reset.txt"))]
@@ -911,7 +963,8 @@ def write_expected(model, folder):
             handle.write(f"{cycle} {frame} {word:08x} {late}\n")
     with open(os.path.join(folder, "expect_events.txt"), "w") as handle:
         for event in model.events:
-            handle.write(f"{event.number} {int(event.lossy)}\n")
+            rule = "" if event.keep is None else f" {event.keep} {-1 if event.absent is None else event.absent}"
+            handle.write(f"{event.number} {int(event.lossy)}{rule}\n")
             for word in event.words:
                 handle.write(f"{word:016x}\n")
             handle.write("END\n")

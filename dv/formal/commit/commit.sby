@@ -62,7 +62,7 @@ smtbmc yices
 [script]
 seed: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv --top tct_commit_check
 trig: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_TRIG tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_trig_ring.sv tct_trig_out.sv tct_commit_check.sv --top tct_commit_check
-mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
+mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib_window.sv tct_mult_calib_cosmic.sv tct_mult_calib_pulser.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
 hodo: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HODO tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hodo.sv tct_commit_check.sv --top tct_commit_check
 single: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_SINGLE tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_pde_table.sv tct_single.sv tct_commit_check.sv --top tct_commit_check
 hist: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HIST tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hist_bank.sv tct_hist.sv tct_commit_check.sv --top tct_commit_check
@@ -98,6 +98,9 @@ hist: opt_clean -purge
 ../../../rtl/tct_trig_ring.sv
 ../../../rtl/tct_trig_out.sv
 ../../../rtl/tct_mult_calib.sv
+../../../rtl/tct_mult_calib_window.sv
+../../../rtl/tct_mult_calib_cosmic.sv
+../../../rtl/tct_mult_calib_pulser.sv
 ../../../rtl/tct_hodo.sv
 ../../../rtl/tct_pde_table.sv
 ../../../rtl/tct_single.sv

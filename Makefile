@@ -67,6 +67,7 @@ PNR_LAYOUTS += hist:formal:tct_hist:i_rst_n
 # Units that hold macros at full size, from the small build, whose rings and histogram bins match the
 # large build
 PNR_LAYOUTS += ring_macros:small:tct_readout_ring:i_rst_n:70
+PNR_LAYOUTS += readout_macros:small:tct_readout:i_rst_n:70
 PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n:35
 PNR_LAYOUTS += hist_macros:small:tct_hist:i_rst_n
 

@@ -30,6 +30,11 @@ COV_TOP_TESTS := $(shell $(PYTHON) -c 'import json, os, sys; \
   if json.load(open(p)).get("build", "small") == "small"))' $(wildcard dv/tests/cases/*.json))
 COV_UNITS := $(TEST_NAMES)
 
+# Leave out long_run, whose 34,000 frames take longer than COV_RUN_TIMEOUT under the unoptimized
+# coverage build. It exists for the 16-bit frame wrap, which the simulator runs in make test, and
+# the merged data of the other runs reaches every cover point without it.
+COV_TOP_TESTS := $(filter-out long_run,$(COV_TOP_TESTS))
+
 # Leave out the runs listed as known failures, which leave no data
 COV_TOP_TESTS := $(filter-out $(patsubst top-%,%,$(filter top-%,$(KNOWN_FAILURES))),$(COV_TOP_TESTS))
 COV_UNITS := $(filter-out $(KNOWN_FAILURES),$(COV_UNITS))

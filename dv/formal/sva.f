@@ -7,7 +7,6 @@ commit/tct_commit_frame_sva.sv
 commit/tct_commit_trig_sva.sv
 commit/tct_commit_mc_sva.sv
 commit/tct_commit_hodo_sva.sv
-commit/tct_commit_single_sva.sv
-commit/tct_commit_hist_sva.sv
+commit/tct_commit_switch_sva.sv
 calib/tct_calib_round_ref.sv
 calib/tct_calib_sva.sv

@@ -1,6 +1,6 @@
-// Histogram commit checks
+// Commit switch checks of the singles and histogram units
 
-module tct_commit_hist_sva
+module tct_commit_switch_sva
   import tct_pkg::*;
 (
     input logic   i_clk,
@@ -21,23 +21,35 @@ module tct_commit_hist_sva
   ));
 
   // Frames before C keep the old settings, and C and later take the committed ones
-  a_hist_before_commit :
+  a_before_commit :
   assert property (i_valid && i_commit_pending && !frame_reached(
       i_frame, i_commit_frame
   ) |-> !switched_r && !switch_now);
 
-  a_hist_from_commit :
+  a_from_commit :
   assert property (i_valid && i_commit_pending && frame_reached(
       i_frame, i_commit_frame
   ) |-> switched_r || switch_now);
 
   // The unit has switched by the time the commit ends
-  a_hist_switched :
+  a_switched :
   assert property ($fell(i_commit_pending) |-> switched_r);
 
 endmodule
 
-bind tct_hist tct_commit_hist_sva u_commit_hist_sva (
+// Bind the same checks to each unit that switches on one flag
+bind tct_single tct_commit_switch_sva u_commit_switch_sva (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (i_valid),
+    .i_frame         (i_frame),
+    .i_commit_pending(i_commit_pending),
+    .i_commit_frame  (i_commit_frame),
+    .switched_r      (switched_r),
+    .switch_now      (switch_now)
+);
+
+bind tct_hist tct_commit_switch_sva u_commit_switch_sva (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_valid         (i_valid),

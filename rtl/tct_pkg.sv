@@ -66,6 +66,9 @@ package tct_pkg;
   localparam int MASK_LINKS_PER_WORD = 3;
   localparam int MASK_WORDS = (NUM_XLINKS + MASK_LINKS_PER_WORD - 1) / MASK_LINKS_PER_WORD;
 
+  // Cycles from a RAM wrapper's read request to its data on o_rdata
+  localparam int RAM_READ_LATENCY = 3;
+
   // Timing constants in frames
   localparam int EVAL_OFFSET = 4;
   localparam int WORD_READY_FRAMES = 30;

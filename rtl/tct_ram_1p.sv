@@ -6,6 +6,7 @@ module tct_ram_1p #(
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_en,
     input  logic                  i_we,
     input  logic [ADDR_WIDTH-1:0] i_addr,
@@ -72,19 +73,51 @@ module tct_ram_1p #(
     return best;
   endfunction
 
-  // o_rdata holds from the cycle after a read until the next access. The macro leaves it undefined
-  // after a write.
+  // Every macro pin is driven by a register and every macro output is registered before the row
+  // select, so a macro path is one register to pin or pin to register. A write reaches the array one
+  // cycle after its request, and read data appears on o_rdata in the third cycle after its request
+  // and holds until the next read returns. The flop array keeps the same timing, so every build
+  // behaves alike.
+  logic                  req_read_r;
+  logic                  array_read_r;
+  logic                  req_we_r;
+  logic [ADDR_WIDTH-1:0] req_addr_r;
+  logic [     WIDTH-1:0] req_wdata_r;
+
+  // Request stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_read_r <= 1'b0;
+      req_we_r <= 1'b0;
+      array_read_r <= 1'b0;
+    end else begin
+      req_read_r <= i_en && !i_we;
+      req_we_r <= i_en && i_we;
+      array_read_r <= req_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      req_addr_r  <= i_addr;
+      req_wdata_r <= i_wdata;
+    end
+  end
+
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
-        end else begin
-          rdata_r <= mem_r[i_addr];
-        end
+      if (req_we_r) begin
+        mem_r[req_addr_r] <= req_wdata_r;
+      end
+      if (req_read_r) begin
+        array_rdata_r <= mem_r[req_addr_r];
+      end
+      if (array_read_r) begin
+        rdata_r <= array_rdata_r;
       end
     end
 
@@ -101,35 +134,55 @@ module tct_ram_1p #(
     localparam int PADDED_WIDTH = COLUMN_COUNT * MACRO_WIDTH;
 
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_addr;
-    logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
+    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_addr;
     logic [ROW_WIDTH-1:0] row;
+    logic [ROW_COUNT-1:0] row_en_r;
+    logic [ROW_WIDTH-1:0] data_row_r;
+    logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
     logic [PADDED_WIDTH-1:0] padded_wdata;
-    logic [PADDED_WIDTH-1:0] row_rdata[ROW_SLOTS];
+    logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
-    // Split the address
+    // Decode the row ahead of the request register
     assign full_addr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_addr);
-    assign macro_addr = full_addr[MACRO_ADDR_WIDTH-1:0];
     assign row = full_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-    assign padded_wdata = PADDED_WIDTH'(i_wdata);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        row_en_r <= '0;
+      end else begin
+        for (int row_index = 0; row_index < ROW_COUNT; row_index++) begin
+          row_en_r[row_index] <= i_en && (row == ROW_WIDTH'(row_index));
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (req_read_r) begin
+        data_row_r <= req_full_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+      end
+    end
+
+    assign req_full_addr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_addr_r);
+    assign macro_addr = req_addr_r[MACRO_ADDR_WIDTH-1:0];
+    assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array
     for (genvar row_index = 0; row_index < ROW_COUNT; row_index++) begin : g_row
-      logic row_en;
-
-      assign row_en = i_en && (row == ROW_WIDTH'(row_index));
+      logic [PADDED_WIDTH-1:0] macro_rdata;
+      logic                    row_read_r;
 
       for (genvar column = 0; column < COLUMN_COUNT; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] tile_wdata;
         logic [MACRO_WIDTH-1:0] tile_rdata;
 
         assign tile_wdata = padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
-        assign row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+        assign macro_rdata[column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
         if (KIND == KIND_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
@@ -137,8 +190,8 @@ module tct_ram_1p #(
         end else if (KIND == KIND_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
@@ -146,8 +199,8 @@ module tct_ram_1p #(
         end else if (KIND == KIND_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
@@ -155,8 +208,8 @@ module tct_ram_1p #(
         end else if (KIND == KIND_256X34) begin : g_256x34
           fakeram7_256x34 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
@@ -164,8 +217,8 @@ module tct_ram_1p #(
         end else if (KIND == KIND_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
@@ -173,35 +226,50 @@ module tct_ram_1p #(
         end else begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (i_clk),
-              .ce_in  (row_en),
-              .we_in  (i_we),
+              .ce_in  (row_en_r[row_index]),
+              .we_in  (req_we_r),
               .addr_in(macro_addr),
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
         end
       end
+
+      // Register the macro output of a read, before any select
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          row_read_r <= 1'b0;
+        end else begin
+          row_read_r <= row_en_r[row_index] && !req_we_r;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (row_read_r) begin
+          row_rdata_r[row_index] <= macro_rdata;
+        end
+      end
     end
 
     // Tie off the unused slots of the row mux
     for (genvar row_index = ROW_COUNT; row_index < ROW_SLOTS; row_index++) begin : g_spare_row
-      assign row_rdata[row_index] = '0;
+      assign row_rdata_r[row_index] = '0;
     end
 
     // Select the row that was read
     if (ROW_COUNT == 1) begin : g_one_row
-      assign o_rdata = row_rdata[0][WIDTH-1:0];
+      assign o_rdata = row_rdata_r[0][WIDTH-1:0];
     end else begin : g_rows
-      logic [ROW_WIDTH-1:0] read_row_r;
+      logic [ROW_WIDTH-1:0] out_row_r;
       logic [PADDED_WIDTH-1:0] selected_rdata;
 
       always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          read_row_r <= row;
+        if (array_read_r) begin
+          out_row_r <= data_row_r;
         end
       end
 
-      assign selected_rdata = row_rdata[read_row_r];
+      assign selected_rdata = row_rdata_r[out_row_r];
       assign o_rdata = selected_rdata[WIDTH-1:0];
     end
   end

@@ -6,6 +6,7 @@ module tct_ram_1r1w #(
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_we,
     input  logic [ADDR_WIDTH-1:0] i_waddr,
     input  logic [     WIDTH-1:0] i_wdata,
@@ -42,20 +43,59 @@ module tct_ram_1r1w #(
     return best;
   endfunction
 
-  // A read of the address being written returns the old data. o_rdata holds until the next read.
+  // Every macro pin is driven by a register and every macro output is registered before the row
+  // select, so a macro path is one register to pin or pin to register. A write reaches the array one
+  // cycle after its request, and read data appears on o_rdata in the third cycle after its request
+  // and holds until the next read returns. A read requested in the same cycle as a write of its
+  // address returns the old data. The flop array keeps the same timing, so every build behaves
+  // alike.
+  logic                  req_we_r;
+  logic                  req_re_r;
+  logic                  array_read_r;
+  logic [ADDR_WIDTH-1:0] req_waddr_r;
+  logic [ADDR_WIDTH-1:0] req_raddr_r;
+  logic [     WIDTH-1:0] req_wdata_r;
+
+  // Request stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_we_r <= 1'b0;
+      req_re_r <= 1'b0;
+      array_read_r <= 1'b0;
+    end else begin
+      req_we_r <= i_we;
+      req_re_r <= i_re;
+      array_read_r <= req_re_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_we) begin
+      req_waddr_r <= i_waddr;
+      req_wdata_r <= i_wdata;
+    end
+    if (i_re) begin
+      req_raddr_r <= i_raddr;
+    end
+  end
+
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
-        mem_r[i_waddr] <= i_wdata;
+      if (req_we_r) begin
+        mem_r[req_waddr_r] <= req_wdata_r;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rdata_r <= mem_r[i_raddr];
+      if (req_re_r) begin
+        array_rdata_r <= mem_r[req_raddr_r];
+      end
+      if (array_read_r) begin
+        rdata_r <= array_rdata_r;
       end
     end
 
@@ -73,43 +113,65 @@ module tct_ram_1r1w #(
 
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_waddr;
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_raddr;
+    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_raddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
     logic [ROW_WIDTH-1:0] write_row;
     logic [ROW_WIDTH-1:0] read_row;
+    logic [ROW_COUNT-1:0] row_we_r;
+    logic [ROW_COUNT-1:0] row_re_r;
+    logic [ROW_WIDTH-1:0] data_row_r;
     logic [PADDED_WIDTH-1:0] padded_wdata;
-    logic [PADDED_WIDTH-1:0] row_rdata[ROW_SLOTS];
+    logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
-    // Split the addresses
+    // Decode the rows ahead of the request registers
     assign full_waddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_waddr);
     assign full_raddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_raddr);
-    assign macro_waddr = full_waddr[MACRO_ADDR_WIDTH-1:0];
-    assign macro_raddr = full_raddr[MACRO_ADDR_WIDTH-1:0];
-    assign write_row = full_waddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-    assign read_row = full_raddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-    assign padded_wdata = PADDED_WIDTH'(i_wdata);
+    assign write_row  = full_waddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+    assign read_row   = full_raddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        row_we_r <= '0;
+        row_re_r <= '0;
+      end else begin
+        for (int row_index = 0; row_index < ROW_COUNT; row_index++) begin
+          row_we_r[row_index] <= i_we && (write_row == ROW_WIDTH'(row_index));
+          row_re_r[row_index] <= i_re && (read_row == ROW_WIDTH'(row_index));
+        end
+      end
+    end
+
+    assign req_full_raddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_raddr_r);
+
+    always_ff @(posedge i_clk) begin
+      if (req_re_r) begin
+        data_row_r <= req_full_raddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+      end
+    end
+
+    assign macro_waddr  = req_waddr_r[MACRO_ADDR_WIDTH-1:0];
+    assign macro_raddr  = req_raddr_r[MACRO_ADDR_WIDTH-1:0];
+    assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array
     for (genvar row_index = 0; row_index < ROW_COUNT; row_index++) begin : g_row
-      logic row_we;
-      logic row_re;
-
-      assign row_we = i_we && (write_row == ROW_WIDTH'(row_index));
-      assign row_re = i_re && (read_row == ROW_WIDTH'(row_index));
+      logic [PADDED_WIDTH-1:0] macro_rdata;
+      logic                    row_read_r;
 
       for (genvar column = 0; column < COLUMN_COUNT; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] tile_wdata;
         logic [MACRO_WIDTH-1:0] tile_rdata;
 
         assign tile_wdata = padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
-        assign row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+        assign macro_rdata[column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
         if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .wen_in   (row_we),
-              .ren_in   (row_re),
+              .wen_in   (row_we_r[row_index]),
+              .ren_in   (row_re_r[row_index]),
               .raddr_in (macro_raddr),
               .waddr_in (macro_waddr),
               .wdata_in (tile_wdata),
@@ -120,8 +182,8 @@ module tct_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .wen_in   (row_we),
-              .ren_in   (row_re),
+              .wen_in   (row_we_r[row_index]),
+              .ren_in   (row_re_r[row_index]),
               .raddr_in (macro_raddr),
               .waddr_in (macro_waddr),
               .wdata_in (tile_wdata),
@@ -130,27 +192,42 @@ module tct_ram_1r1w #(
           );
         end
       end
+
+      // Register the macro output of a read, before any select
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          row_read_r <= 1'b0;
+        end else begin
+          row_read_r <= row_re_r[row_index];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (row_read_r) begin
+          row_rdata_r[row_index] <= macro_rdata;
+        end
+      end
     end
 
     // Tie off the unused slots of the row mux
     for (genvar row_index = ROW_COUNT; row_index < ROW_SLOTS; row_index++) begin : g_spare_row
-      assign row_rdata[row_index] = '0;
+      assign row_rdata_r[row_index] = '0;
     end
 
     // Select the row that was read
     if (ROW_COUNT == 1) begin : g_one_row
-      assign o_rdata = row_rdata[0][WIDTH-1:0];
+      assign o_rdata = row_rdata_r[0][WIDTH-1:0];
     end else begin : g_rows
-      logic [ROW_WIDTH-1:0] read_row_r;
+      logic [ROW_WIDTH-1:0] out_row_r;
       logic [PADDED_WIDTH-1:0] selected_rdata;
 
       always_ff @(posedge i_clk) begin
-        if (i_re) begin
-          read_row_r <= read_row;
+        if (array_read_r) begin
+          out_row_r <= data_row_r;
         end
       end
 
-      assign selected_rdata = row_rdata[read_row_r];
+      assign selected_rdata = row_rdata_r[out_row_r];
       assign o_rdata = selected_rdata[WIDTH-1:0];
     end
   end

@@ -163,7 +163,7 @@ module tct_ram_1p #(
     end
 
     assign req_full_addr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_addr_r);
-    assign macro_addr = req_addr_r[MACRO_ADDR_WIDTH-1:0];
+    assign macro_addr = req_full_addr[MACRO_ADDR_WIDTH-1:0];
     assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array

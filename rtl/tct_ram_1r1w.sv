@@ -113,6 +113,7 @@ module tct_ram_1r1w #(
 
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_waddr;
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_raddr;
+    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_waddr;
     logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_raddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
@@ -142,6 +143,7 @@ module tct_ram_1r1w #(
       end
     end
 
+    assign req_full_waddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_waddr_r);
     assign req_full_raddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_raddr_r);
 
     always_ff @(posedge i_clk) begin
@@ -150,8 +152,8 @@ module tct_ram_1r1w #(
       end
     end
 
-    assign macro_waddr  = req_waddr_r[MACRO_ADDR_WIDTH-1:0];
-    assign macro_raddr  = req_raddr_r[MACRO_ADDR_WIDTH-1:0];
+    assign macro_waddr  = req_full_waddr[MACRO_ADDR_WIDTH-1:0];
+    assign macro_raddr  = req_full_raddr[MACRO_ADDR_WIDTH-1:0];
     assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array

@@ -1,6 +1,8 @@
 // Single-port RAM checker
 
-module ram_1p_checker #(
+module ram_1p_checker
+  import tct_pkg::*;
+#(
     parameter string NAME = "ram_1p",
     parameter int DEPTH = 64,
     parameter int WIDTH = 16,
@@ -15,6 +17,7 @@ module ram_1p_checker #(
 
   localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int REPORT_EVERY = CYCLES / 4;
+  localparam int RESET_AT = CYCLES / 2;
 
   logic en;
   logic we;
@@ -23,9 +26,13 @@ module ram_1p_checker #(
   logic [WIDTH-1:0] rdata;
 
   logic [WIDTH-1:0] model[DEPTH];
-  logic expect_valid;
-  logic [WIDTH-1:0] expected;
-  int expected_addr;
+  logic rst_n;
+  logic held_valid;
+  logic [WIDTH-1:0] held;
+  int held_addr;
+  logic pipe_valid[RAM_READ_LATENCY];
+  logic [WIDTH-1:0] pipe_expected[RAM_READ_LATENCY];
+  int pipe_addr[RAM_READ_LATENCY];
   logic next_valid;
   logic [WIDTH-1:0] next_expected;
   int next_addr;
@@ -35,6 +42,7 @@ module ram_1p_checker #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(rst_n),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
@@ -46,22 +54,42 @@ module ram_1p_checker #(
     return WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
   endfunction
 
-  // Compare the read register with the model while the next access is driven
+  // Compare the output with the read of three cycles ago, or the last read before it, while the
+  // next access is driven
   task automatic check_read();
     #1;
-    if (expect_valid) begin
-      if (rdata === expected) begin
+    if (pipe_valid[RAM_READ_LATENCY-1]) begin
+      held_valid = 1'b1;
+      held = pipe_expected[RAM_READ_LATENCY-1];
+      held_addr = pipe_addr[RAM_READ_LATENCY-1];
+    end
+    if (held_valid) begin
+      if (rdata === held) begin
         o_passed++;
       end else begin
         o_failed++;
         if (o_failed <= 10) begin
-          $error("%s: address %0d read %h, expected %h", NAME, expected_addr, rdata, expected);
+          $error("%s: address %0d read %h, expected %h", NAME, held_addr, rdata, held);
         end
       end
     end
-    expect_valid = next_valid;
-    expected = next_expected;
-    expected_addr = next_addr;
+
+    // Drop the reads of this cycle and the last, which a reset cancels
+    if (!rst_n) begin
+      pipe_valid[0] = 1'b0;
+      next_valid = 1'b0;
+    end
+
+    // Shift the reads in flight
+    for (int stage = RAM_READ_LATENCY - 1; stage > 0; stage--) begin
+      pipe_valid[stage] = pipe_valid[stage-1];
+      pipe_expected[stage] = pipe_expected[stage-1];
+      pipe_addr[stage] = pipe_addr[stage-1];
+    end
+    pipe_valid[0] = next_valid;
+    pipe_expected[0] = next_expected;
+    pipe_addr[0] = next_addr;
+    next_valid = 1'b0;
   endtask
 
   task automatic drive_idle();
@@ -69,7 +97,6 @@ module ram_1p_checker #(
     we = 1'b0;
   endtask
 
-  // A write leaves the read register undefined on the macro path
   task automatic drive_write(int address, logic [WIDTH-1:0] data);
     en = 1'b1;
     we = 1'b1;
@@ -94,11 +121,19 @@ module ram_1p_checker #(
     o_passed = 0;
     o_failed = 0;
     o_done = 1'b0;
-    expect_valid = 1'b0;
+    held_valid = 1'b0;
     next_valid = 1'b0;
-    addr = '0;
+    for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+      pipe_valid[stage] = 1'b0;
+    end
+    addr  = '0;
     wdata = '0;
     drive_idle();
+
+    // Reset for two cycles
+    rst_n = 1'b0;
+    repeat (2) @(negedge i_clk);
+    rst_n = 1'b1;
 
     // Fill every address
     for (int address = 0; address < DEPTH; address++) begin
@@ -121,19 +156,27 @@ module ram_1p_checker #(
         $display("%s: cycle %0d of %0d, %0d passed, %0d failed", NAME, cycle, CYCLES, o_passed,
                  o_failed);
       end
-      case ($urandom_range(
-          3, 0
-      ))
-        0: drive_idle();
-        1: drive_write($urandom_range(DEPTH - 1, 0), random_word());
-        default: drive_read($urandom_range(DEPTH - 1, 0));
-      endcase
+      rst_n = (cycle < RESET_AT) || (cycle >= RESET_AT + 2);
+      if (!rst_n) begin
+        drive_idle();
+      end else begin
+        case ($urandom_range(
+            3, 0
+        ))
+          0: drive_idle();
+          1: drive_write($urandom_range(DEPTH - 1, 0), random_word());
+          default: drive_read($urandom_range(DEPTH - 1, 0));
+        endcase
+      end
       check_read();
     end
 
-    @(negedge i_clk);
-    drive_idle();
-    check_read();
+    // Drain the reads in flight
+    repeat (RAM_READ_LATENCY) begin
+      @(negedge i_clk);
+      drive_idle();
+      check_read();
+    end
     $display("%s: done, %0d passed, %0d failed", NAME, o_passed, o_failed);
     o_done = 1'b1;
   end

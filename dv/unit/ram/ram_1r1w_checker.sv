@@ -1,6 +1,8 @@
 // Two-port RAM checker
 
-module ram_1r1w_checker #(
+module ram_1r1w_checker
+  import tct_pkg::*;
+#(
     parameter string NAME = "ram_1r1w",
     parameter int DEPTH = 64,
     parameter int WIDTH = 16,
@@ -15,6 +17,7 @@ module ram_1r1w_checker #(
 
   localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int REPORT_EVERY = CYCLES / 4;
+  localparam int RESET_AT = CYCLES / 2;
 
   logic we;
   logic [ADDR_WIDTH-1:0] waddr;
@@ -24,9 +27,13 @@ module ram_1r1w_checker #(
   logic [WIDTH-1:0] rdata;
 
   logic [WIDTH-1:0] model[DEPTH];
-  logic expect_valid;
-  logic [WIDTH-1:0] expected;
-  int expected_addr;
+  logic rst_n;
+  logic held_valid;
+  logic [WIDTH-1:0] held;
+  int held_addr;
+  logic pipe_valid[RAM_READ_LATENCY];
+  logic [WIDTH-1:0] pipe_expected[RAM_READ_LATENCY];
+  int pipe_addr[RAM_READ_LATENCY];
   logic next_valid;
   logic [WIDTH-1:0] next_expected;
   int next_addr;
@@ -37,6 +44,7 @@ module ram_1r1w_checker #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(rst_n),
       .i_we   (we),
       .i_waddr(waddr),
       .i_wdata(wdata),
@@ -49,23 +57,42 @@ module ram_1r1w_checker #(
     return WIDTH'({$urandom(), $urandom(), $urandom(), $urandom()});
   endfunction
 
-  // Compare the read register, which holds between reads, with the model while the next access is
-  // driven
+  // Compare the output with the read of three cycles ago, or the last read before it, while the
+  // next access is driven
   task automatic check_read();
     #1;
-    if (expect_valid) begin
-      if (rdata === expected) begin
+    if (pipe_valid[RAM_READ_LATENCY-1]) begin
+      held_valid = 1'b1;
+      held = pipe_expected[RAM_READ_LATENCY-1];
+      held_addr = pipe_addr[RAM_READ_LATENCY-1];
+    end
+    if (held_valid) begin
+      if (rdata === held) begin
         o_passed++;
       end else begin
         o_failed++;
         if (o_failed <= 10) begin
-          $error("%s: address %0d read %h, expected %h", NAME, expected_addr, rdata, expected);
+          $error("%s: address %0d read %h, expected %h", NAME, held_addr, rdata, held);
         end
       end
     end
-    expect_valid = next_valid;
-    expected = next_expected;
-    expected_addr = next_addr;
+
+    // Drop the reads of this cycle and the last, which a reset cancels
+    if (!rst_n) begin
+      pipe_valid[0] = 1'b0;
+      next_valid = 1'b0;
+    end
+
+    // Shift the reads in flight
+    for (int stage = RAM_READ_LATENCY - 1; stage > 0; stage--) begin
+      pipe_valid[stage] = pipe_valid[stage-1];
+      pipe_expected[stage] = pipe_expected[stage-1];
+      pipe_addr[stage] = pipe_addr[stage-1];
+    end
+    pipe_valid[0] = next_valid;
+    pipe_expected[0] = next_expected;
+    pipe_addr[0] = next_addr;
+    next_valid = 1'b0;
   endtask
 
   // Take the read from the model before the write, so a collision expects the old data
@@ -96,10 +123,18 @@ module ram_1r1w_checker #(
     o_passed = 0;
     o_failed = 0;
     o_done = 1'b0;
-    expect_valid = 1'b0;
+    held_valid = 1'b0;
     next_valid = 1'b0;
+    for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+      pipe_valid[stage] = 1'b0;
+    end
     collisions = 0;
     drive(1'b0, 0, 1'b0, 0);
+
+    // Reset for two cycles
+    rst_n = 1'b0;
+    repeat (2) @(negedge i_clk);
+    rst_n = 1'b1;
 
     // Fill every address
     for (int address = 0; address < DEPTH; address++) begin
@@ -123,12 +158,18 @@ module ram_1r1w_checker #(
                  o_failed);
       end
       write_address = $urandom_range(DEPTH - 1, 0);
-      read_address  = ($urandom_range(3, 0) == 0) ? write_address : $urandom_range(DEPTH - 1, 0);
-      drive($urandom_range(1, 0) == 1, write_address, $urandom_range(1, 0) == 1, read_address);
+      read_address = ($urandom_range(3, 0) == 0) ? write_address : $urandom_range(DEPTH - 1, 0);
+      rst_n = (cycle < RESET_AT) || (cycle >= RESET_AT + 2);
+      if (!rst_n) begin
+        drive(1'b0, 0, 1'b0, 0);
+      end else begin
+        drive($urandom_range(1, 0) == 1, write_address, $urandom_range(1, 0) == 1, read_address);
+      end
       check_read();
     end
 
-    repeat (2) begin
+    // Drain the reads in flight
+    repeat (RAM_READ_LATENCY) begin
       @(negedge i_clk);
       drive(1'b0, 0, 1'b0, 0);
       check_read();

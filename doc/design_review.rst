@@ -230,8 +230,8 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - A histogram read held over reset completed in one cycle by "APB
        transfers" and in another by "Concurrent requests".
      - Low
-     - Both sections now give the RTL's cycle: ``PREADY`` rises in the third
-       cycle after reset, after the read's one wait state.
+     - Both sections now give the RTL's cycle: ``PREADY`` rises in the fifth
+       cycle after reset, after the read's three wait states.
      - ``test-top-reset_held_before`` (a histogram read set up in the cycle
        before reset)
    * - 24

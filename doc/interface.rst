@@ -1807,12 +1807,14 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - ``HIST_RATE``
      - RO
      - 0
-     - Clusters seeded at crystal ``c``, see Histograms
+     - Clusters seeded at crystal ``c``, read with three wait states, see
+       Histograms
    * - 0xB000 + 4b
      - ``HIST_ENERGY``
      - RO
      - 0
-     - Clusters in energy bin ``b``, see Histograms
+     - Clusters in energy bin ``b``, read with three wait states, see
+       Histograms
 
 Out-of-range values are stored as written. ``HIT_WINDOW`` above 4 acts as 4.
 ``SINGLE_XMIN`` resets to -32, so cut 2 passes every cluster until it is set.
@@ -1833,9 +1835,9 @@ APB transfers
 ~~~~~~~~~~~~~
 
 Every transfer completes in its first access cycle, without wait states, except
-a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes one
-wait state. ``PREADY`` is low in its first access cycle and high in the second,
-which carries the data. A read returns the value that the register, counter or
+a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes three
+wait states. ``PREADY`` is low in its first three access cycles and high in the
+fourth, which carries the data. A read returns the value that the register, counter or
 bin held in the setup cycle. A write takes effect at the end of the access
 cycle, and its checks use the state of that cycle. A transfer completes with
 ``PSLVERR`` and changes nothing in these cases:
@@ -1852,7 +1854,7 @@ shadow copy.
 A transfer that is in progress when reset begins, or whose setup phase falls in a
 cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
 ``PENABLE`` high. It then completes as a transfer whose setup phase is the first
-cycle after reset, in the second cycle after reset, or in the third for a
+cycle after reset, in the second cycle after reset, or in the fifth for a
 histogram read. It completes once, so a write held over reset takes effect at
 the end of that access cycle with the checks of that cycle, and never before
 reset. A read returns the state of the first cycle after reset.
@@ -1925,13 +1927,19 @@ a one-port RAM and a small pending counter per bin. Every cluster is added to
 the pending counter of its bin at once. A sweeper visits the RAM rows in turn,
 eight bins a row, and moves their pending counts into the RAM. Histogram reads
 take the RAM port before the sweeper, but an APB setup cycle never follows
-another, so the sweeper needs at most five cycles for a row. A pending counter
+another, so the sweeper needs at most seven cycles for a row (the read, three
+cycles for the RAM data, the write and one cycle lost to a read before each of
+its two accesses). A pending counter
 is wide enough for every cluster that its bin can take in one full sweep (four a
 cycle in an energy bin, one every other cycle in a crystal), so no count is ever
 lost.
 
 A read returns the exact count at its setup cycle: the RAM word, the pending
-count and any count that the sweeper is moving at that moment. A cluster counts
+count and any count that the sweeper is moving at that moment. The RAM returns
+the row in the third cycle after the setup cycle, and the sum is ready in the
+fourth, which is why the read takes three wait states. A sweeper write or a
+clear that falls in those wait states does not change the count that the read
+returns. A cluster counts
 in every read whose setup cycle is at least two cycles after the cycle in which
 it leaves cluster finding, and in no earlier read. The clusters of frame ``F``
 leave cluster finding in cycle ``T_(F+4) + 12`` for the top half and
@@ -2043,6 +2051,10 @@ Concurrent requests
      - The read returns the count before the clear
    * - A histogram read and the sweeper on the same row
      - The read returns the exact count, whichever part of it the RAM holds
+   * - A sweeper write of the row of a histogram read in one of its wait states
+     - The read returns the count at its setup cycle
+   * - ``MON_CTRL.CLEAR`` in one of the wait states of a histogram read
+     - The read returns the count at its setup cycle, before the clear
    * - ``IRQ_STATUS`` write of 1 and a new event on the same bit in one cycle
      - The bit stays set
    * - L1 accept at a full queue in the cycle an entry leaves
@@ -2056,7 +2068,7 @@ Concurrent requests
    * - ``COMMIT`` write set up in the cycle before the first sync pulse, or in the pulse cycle
      - Refused as before sync, or taken with ``C = S + 72``
    * - APB transfer in progress when reset begins, or whose setup phase is in a cycle in reset
-     - Held with ``o_pready`` low, and completed as if its setup phase were the first cycle after reset, a histogram read with its one wait state
+     - Held with ``o_pready`` low, and completed as if its setup phase were the first cycle after reset, a histogram read with its three wait states
    * - Event on the stream when reset begins
      - Cut off without trailer or ``o_axis_tlast``, and the event number restarts at 0
    * - Table write and calibration of a hit on the same entry

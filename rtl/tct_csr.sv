@@ -56,6 +56,10 @@ module tct_csr
     8'(NUM_LINKS), 4'(NUM_PAIRS), 4'(NUM_SINGLES), 8'(ROWS), 8'(COLS)
   };
   localparam int HOLD_W = $clog2(COMMIT_HOLD);
+
+  // A histogram read waits for the RAM row and then for the sum of its word and pending count
+  localparam int HIST_WAITS = RAM_READ_LATENCY;
+  localparam int WAIT_W = $clog2(HIST_WAITS + 1);
   localparam cfg_t CFG_RESET = cfg_reset();
   localparam cfg_run_t CFG_RUN_RESET = CFG_RESET.run;
 
@@ -167,7 +171,8 @@ module tct_csr
 
   logic                                       access_r;
   logic                                       access_done;
-  logic                                       wait_r;
+  logic     [     WAIT_W-1:0]                 wait_count_r;
+  logic                                       waiting;
   logic                                       source_hit;
   logic     [ APB_DATA_W-1:0]                 source_data;
   logic                                       write_r;
@@ -359,7 +364,7 @@ module tct_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       access_r <= 1'b0;
-      wait_r <= 1'b0;
+      wait_count_r <= '0;
       write_r <= 1'b0;
       kind_r <= ACCESS_NONE;
       error_r <= 1'b0;
@@ -369,8 +374,12 @@ module tct_csr
       wdata_r <= '0;
       rdata_r <= '0;
     end else begin
-      access_r <= setup || wait_r;
-      wait_r   <= setup && setup_kind == ACCESS_HIST && !i_pwrite;
+      access_r <= setup || waiting;
+      if (setup && setup_kind == ACCESS_HIST && !i_pwrite) begin
+        wait_count_r <= WAIT_W'(HIST_WAITS);
+      end else if (waiting) begin
+        wait_count_r <= wait_count_r - 1'b1;
+      end
       if (setup) begin
         write_r <= i_pwrite;
         kind_r <= setup_kind;
@@ -385,7 +394,8 @@ module tct_csr
   end
 
   // Complete the access phase
-  assign access_done = access_r && !wait_r;
+  assign waiting = wait_count_r != '0;
+  assign access_done = access_r && !waiting;
   assign access_error = access_done && (error_r || (guarded_r && pending_r));
   assign write_ok = access_done && write_r && !access_error;
 
@@ -402,7 +412,7 @@ module tct_csr
   end
 
   // Ready comes from registers, so no transfer completes in reset or before its setup has been
-  // decoded. A histogram read waits one cycle for the sum of its RAM word and pending count.
+  // decoded.
   assign o_pready = i_rst_n && access_done;
   assign o_pslverr = access_error;
 
@@ -576,7 +586,7 @@ module tct_csr
   assert property (i_psel && !i_penable |=> i_psel && i_penable);
 
   a_access_after_setup :
-  assert property (i_penable && access_r |-> i_psel && ($past(setup) || $past(wait_r)));
+  assert property (i_penable && access_r |-> i_psel && ($past(setup) || $past(waiting)));
 
   a_address_stable :
   assert property (setup |=> $stable(i_paddr) && $stable(i_pwrite));
@@ -585,13 +595,16 @@ module tct_csr
   assert property (setup && i_pwrite |=> $stable(i_pwdata) && $stable(i_pstrb));
 
   a_ready_in_access :
-  assert property (i_psel && i_penable && access_r && !wait_r |-> o_pready);
+  assert property (i_psel && i_penable && access_r && !waiting |-> o_pready);
 
-  a_one_wait :
-  assert property (wait_r |=> !wait_r);
+  a_no_setup_waiting :
+  assert property (waiting |-> !setup);
+
+  a_wait_steps :
+  assert property (waiting |=> wait_count_r == $past(wait_count_r) - 1'b1);
 
   a_wait_histogram :
-  assert property (wait_r |-> access_r && kind_r == ACCESS_HIST && !write_r);
+  assert property (waiting |-> access_r && kind_r == ACCESS_HIST && !write_r);
 
   a_access_tracked :
   assert property (access_r |-> i_psel && i_penable);

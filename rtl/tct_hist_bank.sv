@@ -31,16 +31,18 @@ module tct_hist_bank
   localparam int ROW_BITS = LANES * COUNT_W;
 
   // Reads take the port first but never in two cycles running, so a row costs the sweep at most
-  // five cycles: read, data, write, and one cycle lost to a read before each of its two accesses.
-  // A pending counter holds every increment of one full sweep, with increments of one bin at
-  // least INCR_GAP cycles apart.
-  localparam int SWEEP_CYCLES = 5 * ROWS_USED;
+  // the read, the RAM latency, the write, and one cycle lost to a read before each of its two
+  // accesses. A pending counter holds every increment of one full sweep, with increments of one
+  // bin at least INCR_GAP cycles apart.
+  localparam int SWEEP_CYCLES = (RAM_READ_LATENCY + 4) * ROWS_USED;
   localparam int SWEEP_INCRS = MAX_INCR * ((SWEEP_CYCLES + INCR_GAP - 1) / INCR_GAP);
   localparam int PENDING_W = $clog2(SWEEP_INCRS + 1);
   localparam int EXTRA_W = PENDING_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SWEEP_IDLE,
+    SWEEP_ISSUED,
+    SWEEP_WAIT,
     SWEEP_DATA,
     SWEEP_WRITE
   } sweep_e;
@@ -79,6 +81,8 @@ module tct_hist_bank
   logic   [   LANE_W-1:0]                read_lane;
   logic   [  EXTRA_W-1:0]                read_extra;
   logic                                  read_in_flight;
+  logic                                  read_issued_r;
+  logic                                  read_wait_r;
   logic                                  data_pending_r;
   logic                                  data_written_r;
   logic   [    LANES-1:0]                data_lane_r;
@@ -115,6 +119,7 @@ module tct_hist_bank
       .WIDTH(ROW_BITS)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
@@ -132,8 +137,8 @@ module tct_hist_bank
     end
   end
 
-  // Move a row's pending counts into flight in the cycle after the sweep reads it, and restart them
-  // from that cycle's increments. Taking them a cycle late keeps the read request, which arrives
+  // Move a row's pending counts into flight in the cycle in which the sweep's read returns, and
+  // restart them from that cycle's increments. Taking them a cycle late keeps the read request, which arrives
   // late from the APB port, away from every pending counter. A clear drops every pending count.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -154,10 +159,12 @@ module tct_hist_bank
     unique case (state_r)
       SWEEP_IDLE: begin
         if (capture) begin
-          state_nxt = SWEEP_DATA;
+          state_nxt = SWEEP_ISSUED;
           sweep_row_nxt = (sweep_row_r == ADDR_W'(ROWS_USED - 1)) ? '0 : sweep_row_r + 1'b1;
         end
       end
+      SWEEP_ISSUED: state_nxt = SWEEP_WAIT;
+      SWEEP_WAIT: state_nxt = SWEEP_DATA;
       SWEEP_DATA: state_nxt = SWEEP_WRITE;
       SWEEP_WRITE: begin
         if (write_back) begin
@@ -236,10 +243,14 @@ module tct_hist_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      read_issued_r  <= 1'b0;
+      read_wait_r    <= 1'b0;
       data_pending_r <= 1'b0;
       result_valid_r <= 1'b0;
     end else begin
-      data_pending_r <= i_read;
+      read_issued_r  <= i_read;
+      read_wait_r    <= read_issued_r;
+      data_pending_r <= read_wait_r;
       result_valid_r <= data_pending_r;
     end
   end
@@ -283,9 +294,10 @@ module tct_hist_bank
     assert property (!sum[PENDING_W]);
   end
 
-  // Reads come from APB setup cycles, which are never back to back
+  // Reads come from APB histogram reads, each with its wait states, so the read data registers hold
+  // until the RAM returns the row
   a_read_spacing :
-  assert property (i_read |=> !i_read);
+  assert property (i_read |=> !i_read [* RAM_READ_LATENCY]);
 
   a_read_in_range :
   assert property (i_read |-> {1'b0, i_read_bin} < (BIN_W + 1)'(BINS));
@@ -300,7 +312,7 @@ module tct_hist_bank
   a_one_access :
   assert property ($onehot0({i_read, write_back, capture}));
 
-  // A swept row is written within three cycles of its data
+  // A swept row is written within two cycles of its data
   a_write_bound :
   assert property (state_r == SWEEP_DATA && !i_clear |=> ##[0:1] write_back || i_clear);
 

@@ -138,6 +138,8 @@ class Generator:
         t = Transfer(cycle, write, address, data, "-", 0, strobe)
         self.apb.append(t)
         self.next_apb = cycle + APB_SPACING
+        if not write and hist.is_histogram(self.build, address):
+            self.next_apb += hist.READ_WAITS
         return t
 
     def write(self, address, data, **kwargs):
@@ -881,6 +883,8 @@ class Generator:
             self.apb.append(Transfer(after, False, regs.ID, 0))
         self.first_after_reset.append(after)
         self.next_apb = after + APB_SPACING
+        if held == "hist_before":
+            self.next_apb += hist.READ_WAITS
         if held == "write_before":
             # Read back in the first free setup cycle, right after the held write completes
             self.next_apb = after + 2

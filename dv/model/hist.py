@@ -4,6 +4,9 @@ from regs import Counters, HIST_ENERGY, HIST_RATE
 
 HIST_BINS = {"large": 256, "small": 256, "formal": 16}
 
+# Wait states of a histogram read over APB
+READ_WAITS = 3
+
 
 def bins(build):
     return HIST_BINS[build.name]

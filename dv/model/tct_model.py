@@ -17,7 +17,7 @@ from build import (  # noqa: E402
 from clusters import compact, find_seeds, single_decisions  # noqa: E402
 from links import WRITE_DELAY, Link  # noqa: E402
 import hodo  # noqa: E402
-from hist import Histograms  # noqa: E402
+from hist import READ_WAITS, Histograms  # noqa: E402
 from multcalib import MultCalib  # noqa: E402
 from pair import PairCluster, evaluate_pairs  # noqa: E402
 from position import cluster_position, float_position, position_records  # noqa: E402
@@ -203,7 +203,7 @@ class Model:
         setup_at = {}
         for transfer in transfers:
             setup = transfer.cycle
-            waits = 1 if not transfer.write and self.regmap.kind(transfer.address) == "hist" else 0
+            waits = READ_WAITS if not transfer.write and self.regmap.kind(transfer.address) == "hist" else 0
             if any(c in reset_cycles for c in range(setup, setup + waits + 2)):
                 # Held with PREADY low, then run as if set up in the first cycle after reset
                 while setup not in reset_cycles:

@@ -4,7 +4,9 @@ module tb_tct_hist;
   import tct_pkg::*;
 
   localparam int MAX_REPORTS = 30;
-  localparam int RESULT_DELAY = 2;
+  localparam int RESULT_DELAY = RAM_READ_LATENCY + 1;
+  localparam int READ_SPACING = RAM_READ_LATENCY + 1;
+  localparam int HIST_WAIT_STATES = 3;
   localparam int COUNT_DELAY = 2;
   localparam int ENERGY_MAX = (1 << SUM_W) - 1;
 
@@ -451,7 +453,7 @@ module tb_tct_hist;
             request.addr, MON_HIST_ENERGY_BASE, HIST_BINS
         )) begin
       apb_error_expected = request.write;
-      apb_waits_expected = request.write ? 0 : 1;
+      apb_waits_expected = request.write ? 0 : HIST_WAIT_STATES;
       apb_expected = request.write ? '0 : reference_read(request.addr);
     end else if (in_block(request.addr, MON_SOURCE_BASE, NUM_SOURCES)) begin
       apb_error_expected = request.write;
@@ -492,7 +494,8 @@ module tb_tct_hist;
     end
     if (pready !== 1'b1) begin
       apb_waits++;
-      check(apb_waits <= 1, $sformatf("transfer at 0x%04h waits %0d cycles", paddr, apb_waits));
+      check(apb_waits <= HIST_WAIT_STATES, $sformatf(
+            "transfer at 0x%04h waits %0d cycles", paddr, apb_waits));
       return;
     end
     check(pslverr === apb_error_expected, $sformatf(
@@ -583,11 +586,12 @@ module tb_tct_hist;
       clusters_sent += hits.size();
     end
 
-    // Reads come at most every other cycle, as APB setup cycles do
+    // Reads come at most every fourth cycle, which histogram reads over APB with their wait states
+    // never beat
     do_read = 1'b0;
     if (!rst_n) begin
       check(read_addr == '1, "read requested in reset");
-    end else if (cycle - last_read >= 2) begin
+    end else if (cycle - last_read >= READ_SPACING) begin
       if (read_addr != '1) begin
         do_read = 1'b1;
       end else if (hammer_rate) begin
@@ -601,7 +605,7 @@ module tb_tct_hist;
         read_addr = random_addr();
       end
     end else if (read_addr != '1) begin
-      check(1'b0, "read requested in consecutive cycles");
+      check(1'b0, "read requested too soon after the last");
     end
     mon_read = do_read;
     mon_addr = do_read ? read_addr : APB_ADDR_W'($urandom());
@@ -727,11 +731,11 @@ module tb_tct_hist;
     checked_before = reads_checked;
     for (int crystal = 0; crystal < NUM_XTALS; crystal++) begin
       step(1'b0, rate_addr(crystal));
-      step();
+      run(READ_SPACING - 1);
     end
     for (int bin = 0; bin < HIST_BINS; bin++) begin
       step(1'b0, energy_addr(bin));
-      step();
+      run(READ_SPACING - 1);
     end
     run(RESULT_DELAY + 1);
     check(reads_checked - checked_before == NUM_XTALS + HIST_BINS, {section, ": every bin read once"
@@ -783,7 +787,7 @@ module tb_tct_hist;
     run(8000);
     read_all("full load");
 
-    // Reads every other cycle to each bank, which slows its sweep the most
+    // Reads as often as allowed to each bank, which slows its sweep the most
     hammer_rate   = 1'b1;
     fixed_crystal = ROWS + 1;
     run(6000);
@@ -832,7 +836,7 @@ module tb_tct_hist;
         run(offset - 1);
         step(1'b0, rate_addr(fixed_crystal));
       end
-      step();
+      run(READ_SPACING - 1);
       step(1'b0, energy_addr(0));
     end
     fixed_crystal = -1;

@@ -78,8 +78,6 @@ module tct_ram_1p #(
   // cycle after its request, and read data appears on o_rdata in the third cycle after its request
   // and holds until the next read returns. The flop array keeps the same timing, so every build
   // behaves alike.
-  logic                  req_read_r;
-  logic                  array_read_r;
   logic                  req_we_r;
   logic [ADDR_WIDTH-1:0] req_addr_r;
   logic [     WIDTH-1:0] req_wdata_r;
@@ -87,13 +85,9 @@ module tct_ram_1p #(
   // Request stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_read_r <= 1'b0;
       req_we_r <= 1'b0;
-      array_read_r <= 1'b0;
     end else begin
-      req_read_r <= i_en && !i_we;
       req_we_r <= i_en && i_we;
-      array_read_r <= req_read_r;
     end
   end
 
@@ -105,9 +99,21 @@ module tct_ram_1p #(
   end
 
   if (!USE_MACRO) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r         [DEPTH];
     logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
+    logic             req_read_r;
+    logic             array_read_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        req_read_r   <= 1'b0;
+        array_read_r <= 1'b0;
+      end else begin
+        req_read_r   <= i_en && !i_we;
+        array_read_r <= req_read_r;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (req_we_r) begin
@@ -133,18 +139,14 @@ module tct_ram_1p #(
     localparam int ROW_SLOTS = (ROW_COUNT > 1) ? (1 << ROW_WIDTH) : 1;
     localparam int PADDED_WIDTH = COLUMN_COUNT * MACRO_WIDTH;
 
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_addr;
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_addr;
     logic [ROW_WIDTH-1:0] row;
     logic [ROW_COUNT-1:0] row_en_r;
-    logic [ROW_WIDTH-1:0] data_row_r;
     logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
     logic [PADDED_WIDTH-1:0] padded_wdata;
     logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
     // Decode the row ahead of the request register
-    assign full_addr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_addr);
-    assign row = full_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+    assign row = ROW_WIDTH'(i_addr >> MACRO_ADDR_WIDTH);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -156,14 +158,7 @@ module tct_ram_1p #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (req_read_r) begin
-        data_row_r <= req_full_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-      end
-    end
-
-    assign req_full_addr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_addr_r);
-    assign macro_addr = req_full_addr[MACRO_ADDR_WIDTH-1:0];
+    assign macro_addr   = MACRO_ADDR_WIDTH'(req_addr_r);
     assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array
@@ -260,10 +255,26 @@ module tct_ram_1p #(
     if (ROW_COUNT == 1) begin : g_one_row
       assign o_rdata = row_rdata_r[0][WIDTH-1:0];
     end else begin : g_rows
-      logic [ROW_WIDTH-1:0] out_row_r;
+      logic                    req_read_r;
+      logic                    array_read_r;
+      logic [   ROW_WIDTH-1:0] data_row_r;
+      logic [   ROW_WIDTH-1:0] out_row_r;
       logic [PADDED_WIDTH-1:0] selected_rdata;
 
       always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          req_read_r   <= 1'b0;
+          array_read_r <= 1'b0;
+        end else begin
+          req_read_r   <= i_en && !i_we;
+          array_read_r <= req_read_r;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (req_read_r) begin
+          data_row_r <= ROW_WIDTH'(req_addr_r >> MACRO_ADDR_WIDTH);
+        end
         if (array_read_r) begin
           out_row_r <= data_row_r;
         end

@@ -49,26 +49,11 @@ module tct_ram_1r1w #(
   // and holds until the next read returns. A read requested in the same cycle as a write of its
   // address returns the old data. The flop array keeps the same timing, so every build behaves
   // alike.
-  logic                  req_we_r;
-  logic                  req_re_r;
-  logic                  array_read_r;
   logic [ADDR_WIDTH-1:0] req_waddr_r;
   logic [ADDR_WIDTH-1:0] req_raddr_r;
   logic [     WIDTH-1:0] req_wdata_r;
 
   // Request stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_we_r <= 1'b0;
-      req_re_r <= 1'b0;
-      array_read_r <= 1'b0;
-    end else begin
-      req_we_r <= i_we;
-      req_re_r <= i_re;
-      array_read_r <= req_re_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (i_we) begin
       req_waddr_r <= i_waddr;
@@ -80,9 +65,24 @@ module tct_ram_1r1w #(
   end
 
   if (!USE_MACRO) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r         [DEPTH];
     logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
+    logic             req_we_r;
+    logic             req_re_r;
+    logic             array_read_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        req_we_r     <= 1'b0;
+        req_re_r     <= 1'b0;
+        array_read_r <= 1'b0;
+      end else begin
+        req_we_r     <= i_we;
+        req_re_r     <= i_re;
+        array_read_r <= req_re_r;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (req_we_r) begin
@@ -111,25 +111,18 @@ module tct_ram_1r1w #(
     localparam int ROW_SLOTS = (ROW_COUNT > 1) ? (1 << ROW_WIDTH) : 1;
     localparam int PADDED_WIDTH = COLUMN_COUNT * MACRO_WIDTH;
 
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_waddr;
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] full_raddr;
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_waddr;
-    logic [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] req_full_raddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
     logic [ROW_WIDTH-1:0] write_row;
     logic [ROW_WIDTH-1:0] read_row;
     logic [ROW_COUNT-1:0] row_we_r;
     logic [ROW_COUNT-1:0] row_re_r;
-    logic [ROW_WIDTH-1:0] data_row_r;
     logic [PADDED_WIDTH-1:0] padded_wdata;
     logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
     // Decode the rows ahead of the request registers
-    assign full_waddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_waddr);
-    assign full_raddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_raddr);
-    assign write_row  = full_waddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-    assign read_row   = full_raddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+    assign write_row = ROW_WIDTH'(i_waddr >> MACRO_ADDR_WIDTH);
+    assign read_row  = ROW_WIDTH'(i_raddr >> MACRO_ADDR_WIDTH);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -143,17 +136,8 @@ module tct_ram_1r1w #(
       end
     end
 
-    assign req_full_waddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_waddr_r);
-    assign req_full_raddr = (MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_raddr_r);
-
-    always_ff @(posedge i_clk) begin
-      if (req_re_r) begin
-        data_row_r <= req_full_raddr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
-      end
-    end
-
-    assign macro_waddr  = req_full_waddr[MACRO_ADDR_WIDTH-1:0];
-    assign macro_raddr  = req_full_raddr[MACRO_ADDR_WIDTH-1:0];
+    assign macro_waddr  = MACRO_ADDR_WIDTH'(req_waddr_r);
+    assign macro_raddr  = MACRO_ADDR_WIDTH'(req_raddr_r);
     assign padded_wdata = PADDED_WIDTH'(req_wdata_r);
 
     // Macro array
@@ -220,10 +204,26 @@ module tct_ram_1r1w #(
     if (ROW_COUNT == 1) begin : g_one_row
       assign o_rdata = row_rdata_r[0][WIDTH-1:0];
     end else begin : g_rows
-      logic [ROW_WIDTH-1:0] out_row_r;
+      logic                    req_re_r;
+      logic                    array_read_r;
+      logic [   ROW_WIDTH-1:0] data_row_r;
+      logic [   ROW_WIDTH-1:0] out_row_r;
       logic [PADDED_WIDTH-1:0] selected_rdata;
 
       always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          req_re_r     <= 1'b0;
+          array_read_r <= 1'b0;
+        end else begin
+          req_re_r     <= i_re;
+          array_read_r <= req_re_r;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (req_re_r) begin
+          data_row_r <= ROW_WIDTH'(req_raddr_r >> MACRO_ADDR_WIDTH);
+        end
         if (array_read_r) begin
           out_row_r <= data_row_r;
         end

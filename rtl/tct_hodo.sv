@@ -50,6 +50,10 @@ module tct_hodo
   localparam int RING_FRAMES = 128;
   localparam int RING_W = $clog2(RING_FRAMES);
 
+  // Read the ring a fixed time after each release, for the frame that the release evaluates, so
+  // that the data returns as the top-half clusters of that frame reach stage 1
+  localparam int LOOKUP_DELAY = CLUSTER_DELAY + 1 - RAM_READ_LATENCY;
+
   localparam cfg_hodo_t HODO_RESET = '{hit_threshold: '0, tile_threshold: '0, persist: '0};
 
   typedef logic [TILES-1:0] layer_t;
@@ -90,6 +94,10 @@ module tct_hodo
   logic        [  HIT_HISTORY-1:0][NUM_TILES-1:0] hist_hit_r;
 
   // Persistent hits per frame
+  logic        [ LOOKUP_DELAY-1:0]                lookup_valid_r;
+  logic        [ LOOKUP_DELAY-1:0][   RING_W-1:0] lookup_slot_r;
+  logic                                           ring_read;
+  logic        [       RING_W-1:0]                ring_raddr;
   logic        [    NUM_TILES-1:0]                ring_tiles;
 
   // Tables
@@ -273,19 +281,41 @@ module tct_hodo
     end
   end
 
+  // Schedule the lookup of the evaluated frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= '0;
+    end else begin
+      lookup_valid_r <= {lookup_valid_r[LOOKUP_DELAY-2:0], i_rel_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_slot_r[0] <= RING_W'(i_rel_frame - FRAME_W'(EVAL_OFFSET));
+    for (int stage = 1; stage < LOOKUP_DELAY; stage++) begin
+      lookup_slot_r[stage] <= lookup_slot_r[stage-1];
+    end
+  end
+
+  assign ring_read  = lookup_valid_r[LOOKUP_DELAY-1];
+  assign ring_raddr = lookup_slot_r[LOOKUP_DELAY-1];
+
   // Store the persistent hits of each released frame
-  // Clusters come only for released frames, so every lookup finds its own entry, which an
-  // assertion checks against a copy of the frame numbers kept in simulation only.
+  // Clusters come only for released frames, at their fixed time after the release, so every
+  // lookup finds its own entry, which an assertion checks against a copy of the frame numbers
+  // kept in simulation only. The entry holds until the next lookup returns, which serves the
+  // bottom half too.
   tct_ram_1r1w #(
       .DEPTH(RING_FRAMES),
       .WIDTH(NUM_TILES)
   ) u_ring (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (r2_valid_r),
       .i_waddr(r2_frame_r[RING_W-1:0]),
       .i_wdata(persistent),
-      .i_re   (i_valid),
-      .i_raddr(i_frame[RING_W-1:0]),
+      .i_re   (ring_read),
+      .i_raddr(ring_raddr),
       .o_rdata(ring_tiles)
   );
 
@@ -502,16 +532,32 @@ module tct_hodo
   a_table_write_idle :
   assert property (i_tbl_we |-> !i_commit_pending);
 
-  // Every cluster frame was released and is still in the ring
+  // Every cluster frame was released, is still in the ring and was looked up in time
   frame_t ring_frame_r[RING_FRAMES];
+  logic lookup_issued_r;
+  logic lookup_wait_r;
+  frame_t lookup_issued_frame_r;
+  frame_t lookup_wait_frame_r;
   frame_t ring_read_frame_r;
 
   always_ff @(posedge i_clk) begin
     if (r2_valid_r) begin
       ring_frame_r[r2_frame_r[RING_W-1:0]] <= r2_frame_r;
     end
-    if (i_valid) begin
-      ring_read_frame_r <= ring_frame_r[i_frame[RING_W-1:0]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_issued_r <= 1'b0;
+      lookup_wait_r   <= 1'b0;
+    end else begin
+      lookup_issued_r <= ring_read;
+      lookup_wait_r   <= lookup_issued_r;
+    end
+    lookup_issued_frame_r <= ring_frame_r[ring_raddr];
+    lookup_wait_frame_r   <= lookup_issued_frame_r;
+    if (lookup_wait_r) begin
+      ring_read_frame_r <= lookup_wait_frame_r;
     end
   end
 

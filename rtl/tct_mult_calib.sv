@@ -156,7 +156,6 @@ module tct_mult_calib
 
   logic          [        COUNT_W-1:0]             top_count_r;
   logic          [    HODO_LAYERS-1:0]             top_layer_r;
-  release_bits_t                                   top_entry_r;
 
   logic                                            k2_valid_r;
   frame_t                                          k2_frame_r;
@@ -294,7 +293,8 @@ module tct_mult_calib
 
   // Store the release decisions until the clusters of the frame arrive
   // Clusters come only for released frames, so every lookup finds its own entry, which an
-  // assertion checks against a copy of the frame numbers kept in simulation only.
+  // assertion checks against a copy of the frame numbers kept in simulation only. The lookup
+  // goes out with the top half, and its entry returns as the bottom half reaches stage 1.
   always_comb begin
     ring_wentry.align_err     = r2_err_r;
     ring_wentry.led           = r2_led_r;
@@ -309,11 +309,12 @@ module tct_mult_calib
       .WIDTH(RING_DATA_W)
   ) u_ring (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (r2_valid_r),
       .i_waddr(r2_frame_r[RING_W-1:0]),
       .i_wdata(ring_wentry),
-      .i_re   (k0_valid_r && k0_top_r),
-      .i_raddr(k0_frame_r[RING_W-1:0]),
+      .i_re   (i_valid && i_top),
+      .i_raddr(i_frame[RING_W-1:0]),
       .o_rdata(ring_rdata)
   );
 
@@ -398,7 +399,6 @@ module tct_mult_calib
     if (k1_valid_r && k1_top_r) begin
       top_count_r <= k1_count_r;
       top_layer_r <= k1_layer_r;
-      top_entry_r <= release_bits_t'(ring_rdata);
     end
   end
 
@@ -417,7 +417,7 @@ module tct_mult_calib
     k2_bottom_count_r <= k1_count_r;
     k2_hodo_top_r     <= top_layer_r == '1;
     k2_hodo_bottom_r  <= k1_layer_r == '1;
-    k2_bits_r         <= top_entry_r;
+    k2_bits_r         <= release_bits_t'(ring_rdata);
     k2_cfg_r          <= k1_cfg_r;
   end
 
@@ -543,13 +543,13 @@ module tct_mult_calib
     if (r2_valid_r) begin
       ring_frame_r[r2_frame_r[RING_W-1:0]] <= r2_frame_r;
     end
-    if (k0_valid_r && k0_top_r) begin
-      ring_read_frame_r <= ring_frame_r[k0_frame_r[RING_W-1:0]];
+    if (i_valid && i_top) begin
+      ring_read_frame_r <= ring_frame_r[i_frame[RING_W-1:0]];
     end
   end
 
   a_release_found :
-  assert property (k1_valid_r && k1_top_r |-> ring_read_frame_r == k1_frame_r);
+  assert property (k0_valid_r && k0_top_r |-> ring_read_frame_r == k0_frame_r);
 
   // Outputs
   a_one_output_per_frame :

@@ -146,7 +146,7 @@ module tct_ram_1p #(
     logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
     // Decode the row ahead of the request register
-    assign row = ROW_WIDTH'(i_addr >> MACRO_ADDR_WIDTH);
+    assign row = ROW_WIDTH'((MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_addr) >> MACRO_ADDR_WIDTH);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -273,7 +273,7 @@ module tct_ram_1p #(
 
       always_ff @(posedge i_clk) begin
         if (req_read_r) begin
-          data_row_r <= ROW_WIDTH'(req_addr_r >> MACRO_ADDR_WIDTH);
+          data_row_r <= ROW_WIDTH'((MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_addr_r) >> MACRO_ADDR_WIDTH);
         end
         if (array_read_r) begin
           out_row_r <= data_row_r;

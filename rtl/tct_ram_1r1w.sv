@@ -121,8 +121,8 @@ module tct_ram_1r1w #(
     logic [PADDED_WIDTH-1:0] row_rdata_r[ROW_SLOTS];
 
     // Decode the rows ahead of the request registers
-    assign write_row = ROW_WIDTH'(i_waddr >> MACRO_ADDR_WIDTH);
-    assign read_row  = ROW_WIDTH'(i_raddr >> MACRO_ADDR_WIDTH);
+    assign write_row = ROW_WIDTH'((MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_waddr) >> MACRO_ADDR_WIDTH);
+    assign read_row  = ROW_WIDTH'((MACRO_ADDR_WIDTH + ROW_WIDTH)'(i_raddr) >> MACRO_ADDR_WIDTH);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -222,7 +222,7 @@ module tct_ram_1r1w #(
 
       always_ff @(posedge i_clk) begin
         if (req_re_r) begin
-          data_row_r <= ROW_WIDTH'(req_raddr_r >> MACRO_ADDR_WIDTH);
+          data_row_r <= ROW_WIDTH'((MACRO_ADDR_WIDTH + ROW_WIDTH)'(req_raddr_r) >> MACRO_ADDR_WIDTH);
         end
         if (array_read_r) begin
           out_row_r <= data_row_r;

@@ -81,6 +81,9 @@ module tct_trig_out_check
   logic                          word_sent;
   ring_words_t                   ring_words;
   logic        [     RING_W-1:0] read_slot;
+  logic        [      TAG_W-1:0] read_tag;
+  logic        [      TAG_W-1:0] load_tag;
+  logic                          in_array;
   logic        [      ACC_W-1:0] watch_slot_r;
   logic        [      ACC_W-1:0] pointer_slot;
   logic        [      ACC_W-1:0] pointer_next_slot;
@@ -226,10 +229,14 @@ module tct_trig_out_check
   assign first_cycle = (elapsed_r == '0) && !phase_r;
   assign span = elapsed_r - ELAPSED_W'(align_delay_r) - ELAPSED_W'(!phase_r);
   assign switch_done = released_any_r && (span >= ELAPSED_W'(WORD_READY_FRAMES));
-  assign settle_at = (ELAPSED_W'(latency_r) > ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN + 1))
-      ? ELAPSED_W'(latency_r) - 1'b1 : ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN);
+  assign settle_at = (ELAPSED_W'(latency_r) > ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN + 2))
+      ? ELAPSED_W'(latency_r) - ELAPSED_W'(2) : ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN);
   assign written_last = last_rel_r - FRAME_W'(WORD_READY_FRAMES) - FRAME_W'(phase_r);
   assign read_slot = u_dut.u_ring.read_frame_r[RING_W-1:0];
+  assign read_tag = u_dut.u_ring.read_frame_r[FRAME_W-1:RING_W];
+  assign load_tag = u_dut.u_ring.load_frame_r[FRAME_W-1:RING_W];
+  assign in_array = (elapsed_r + 1'b1 >= ELAPSED_W'(latency_r) || elapsed_r == '1)
+      && (latency_r >= LATENCY_W'(align_delay_r) + LATENCY_W'(LATE_MARGIN + 2));
   assign word_sent = !late_mode && (elapsed_r >= ELAPSED_W'(latency_r));
 
   // Check the timebase model against the elapsed count
@@ -347,8 +354,11 @@ module tct_trig_out_check
   a_queue_empty :
   assert property (@(posedge i_clk) !started_r || u_dut.u_ring.queue_valid_r == '0);
 
-  a_read_pending :
-  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.read_pending_r == phase_r);
+  // A read leaves in phase 0, waits through the next phase 0 and returns its data in phase 1
+  a_read_stages :
+  assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.read_issued_r == phase_r
+      && u_dut.u_ring.read_wait_r == (!phase_r && !first_cycle)
+      && u_dut.u_ring.read_pending_r == (phase_r && elapsed_r != '0)));
 
   a_settled :
   assert property (@(posedge i_clk) !started_r || u_dut.u_ring.latency_settled_r == (first_cycle
@@ -356,18 +366,48 @@ module tct_trig_out_check
 
   a_read_frame :
   assert property (@(posedge i_clk) !started_r || first_cycle || u_dut.u_ring.read_frame_r
-      == (phase_r ? ((elapsed_r + 1'b1 >= ELAPSED_W'(latency_r) || elapsed_r == '1)
-      ? counter_r + FRAME_W'(1) - FRAME_W'(latency_r) : counter_r + FRAME_W'(1) - FRAME_W'(LATENCY_RESET))
-      : ((elapsed_r >= ELAPSED_W'(latency_r)) ? counter_r - FRAME_W'(latency_r)
-      : counter_r - FRAME_W'(LATENCY_RESET))));
+      == (phase_r ? ((elapsed_r + ELAPSED_W'(2) >= ELAPSED_W'(latency_r) || elapsed_r >= ELAPSED_W'(254))
+      ? counter_r + FRAME_W'(2) - FRAME_W'(latency_r) : counter_r + FRAME_W'(2) - FRAME_W'(LATENCY_RESET))
+      : ((elapsed_r + 1'b1 >= ELAPSED_W'(latency_r) || elapsed_r == '1)
+      ? counter_r + FRAME_W'(1) - FRAME_W'(latency_r) : counter_r + FRAME_W'(1) - FRAME_W'(LATENCY_RESET))));
+
+  a_load_frame :
+  assert property (@(posedge i_clk) !started_r || !u_dut.u_ring.read_pending_r
+      || u_dut.u_ring.load_frame_r == ((elapsed_r + 1'b1 >= ELAPSED_W'(latency_r) || elapsed_r == '1)
+      ? counter_r + FRAME_W'(1) - FRAME_W'(latency_r) : counter_r + FRAME_W'(1) - FRAME_W'(LATENCY_RESET)));
 
   assign ring_words = u_dut.u_ring.u_ring.u_words.o_words;
 
-  a_read_data :
-  assert property (@(posedge i_clk) !started_r || !phase_r || (u_dut.u_ring.read_written_r
-      == u_dut.u_ring.ring_written_r[read_slot]
-      && u_dut.u_ring.u_ring.g_flops.rdata_r[TRIG_BITS+:TAG_W]
-      == ring_words[read_slot][TRIG_BITS+:TAG_W]));
+  // The RAM takes the read in phase 1 and moves the array data to its output in phase 0
+  a_ram_request :
+  assert property (@(posedge i_clk) !started_r || (phase_r ? (u_dut.u_ring.u_ring.g_flops.req_read_r
+      && !u_dut.u_ring.u_ring.req_we_r && u_dut.u_ring.u_ring.req_addr_r == read_slot
+      && !u_dut.u_ring.u_ring.g_flops.array_read_r) : (!u_dut.u_ring.u_ring.g_flops.req_read_r
+      && u_dut.u_ring.u_ring.g_flops.array_read_r == u_dut.u_ring.read_wait_r)));
+
+  // The frame is written in the phase 1 after its read when LATENCY is ALIGN_DELAY + 32
+  a_passed :
+  assert property (@(posedge i_clk) !started_r || !(u_dut.u_ring.read_wait_r
+      || u_dut.u_ring.read_pending_r) || u_dut.u_ring.passed_hit_r == ((elapsed_r + 1'b1
+      >= ELAPSED_W'(latency_r) || elapsed_r == '1) && latency_r == LATENCY_W'(align_delay_r)
+      + LATENCY_W'(LATE_MARGIN + 1)));
+
+  // The read sees the written flag of its issue cycle, and the array holds the frame when it was
+  // written at least one phase 1 before the read
+  a_read_written :
+  assert property (@(posedge i_clk) !started_r || !phase_r || u_dut.u_ring.read_written_r
+      == u_dut.u_ring.ring_written_r[read_slot]);
+
+  a_read_array :
+  assert property (@(posedge i_clk) !started_r || !u_dut.u_ring.read_wait_r
+      || (u_dut.u_ring.u_ring.g_flops.array_rdata_r[TRIG_BITS+:TAG_W] == ring_words[read_slot][TRIG_BITS+:TAG_W]
+      && (u_dut.u_ring.read_written_r && u_dut.u_ring.u_ring.g_flops.array_rdata_r[TRIG_BITS+:TAG_W]
+      == read_tag) == in_array));
+
+  a_load_array :
+  assert property (@(posedge i_clk) !started_r || !u_dut.u_ring.read_pending_r
+      || ((u_dut.u_ring.load_written_r && u_dut.u_ring.u_ring.g_flops.rdata_r[TRIG_BITS+:TAG_W]
+      == load_tag) == in_array));
 
   for (genvar slot = 0; slot < TRIG_RING_FRAMES; slot++) begin : g_ring
     logic   [RING_W-1:0] back;
@@ -380,10 +420,20 @@ module tct_trig_out_check
     assert property (@(posedge i_clk) !started_r || u_dut.u_ring.ring_written_r[slot] == (!late_mode
         && switch_done && span >= ELAPSED_W'(WORD_READY_FRAMES) + ELAPSED_W'(phase_r) + ELAPSED_W'(back)));
 
+    // A write reaches the array a cycle after its request, so the entry written in the last
+    // phase 1 is still in the request register in phase 0
     a_ring_tag :
     assert property (@(posedge i_clk) !started_r || !u_dut.u_ring.ring_written_r[slot]
-        || ring_words[slot][TRIG_BITS+:TAG_W] == written_back[FRAME_W-1:RING_W]);
+        || ((u_dut.u_ring.u_ring.req_we_r && u_dut.u_ring.u_ring.req_addr_r == RING_W'(slot))
+        ? u_dut.u_ring.u_ring.req_wdata_r[TRIG_BITS+:TAG_W]
+        : ring_words[slot][TRIG_BITS+:TAG_W]) == written_back[FRAME_W-1:RING_W]);
   end
+
+  a_ram_write :
+  assert property (@(posedge i_clk) !started_r || phase_r || first_cycle
+      || (u_dut.u_ring.u_ring.req_we_r == (!late_mode && switch_done) && (!u_dut.u_ring.u_ring.req_we_r
+      || (u_dut.u_ring.u_ring.req_addr_r == written_last[RING_W-1:0]
+      && u_dut.u_ring.u_ring.req_wdata_r[TRIG_BITS+:TAG_W] == written_last[FRAME_W-1:RING_W]))));
 
   a_sent :
   assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.sent_any_r == word_sent

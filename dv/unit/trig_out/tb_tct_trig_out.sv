@@ -836,6 +836,7 @@ module tb_tct_trig_out;
     test_latency_128();
     test_late(48);
     test_late(ALIGN_DELAY_MIN);
+    test_late(ALIGN_DELAY_MAX);
     test_align_drop();
     run_frames(100);
 

@@ -147,8 +147,9 @@ package tct_pkg;
   localparam int TILE_SUM_W = E_W + 1;
   localparam int PERSIST_W = 3;
   localparam int HODO_LATENCY = 3;
-  // Cycles from the release of frame F + EVAL_OFFSET to the top-half clusters of F
-  localparam int CLUSTER_DELAY = 12;
+  // Cycles from a release at the unit inputs, three cycles after T_R, to the top-half clusters of
+  // frame R - EVAL_OFFSET
+  localparam int CLUSTER_DELAY = 9;
   localparam int MULT_CALIB_LATENCY = 6;
   localparam int HODO_LAYERS = 2;
   localparam int MULT_WINDOW_W = 5;

@@ -6,7 +6,7 @@ module tb_tct_hodo;
 
   // Cycles from a release to the cluster stream of the frame four earlier. An output N cycles
   // after an input is registered at the edge N-1 after the one that takes the input.
-  localparam int CLUSTER_DELAY = 12;
+  localparam int CLUSTER_DELAY = 9;
   localparam int COMMIT_LEAD = 12;
   localparam int COMMIT_HOLD = 32;
   localparam int MAX_REPORTS = 40;

@@ -16,93 +16,165 @@ module tct_fifo #(
     output logic [COUNT_WIDTH-1:0] o_count
 );
 
-  localparam int ADDR_WIDTH = $clog2(DEPTH);
-  localparam logic [ADDR_WIDTH-1:0] LAST_ADDR = ADDR_WIDTH'(DEPTH - 1);
+  // The file lists of the FIFO's own test leave tct_pkg out, so the RAM read latency is repeated
+  // here. The unit test fails on every read if the two differ.
+  localparam int READ_LATENCY = 3;
+
+  // Head slots cover one RAM read in flight per cycle, so a head popped every cycle is refilled in
+  // time. A FIFO no deeper than that keeps everything in the head.
+  localparam int HEAD_DEPTH = (DEPTH < READ_LATENCY + 1) ? DEPTH : READ_LATENCY + 1;
+  localparam int HEAD_COUNT_WIDTH = $clog2(HEAD_DEPTH + 1);
+  localparam int RAM_DEPTH = DEPTH - HEAD_DEPTH;
+  localparam int RAM_ADDR_WIDTH = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
+  localparam logic [RAM_ADDR_WIDTH-1:0] LAST_ADDR = RAM_ADDR_WIDTH'((RAM_DEPTH > 0) ? RAM_DEPTH - 1 : 0);
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
+  localparam logic [HEAD_COUNT_WIDTH-1:0] HEAD_FULL = HEAD_COUNT_WIDTH'(HEAD_DEPTH);
 
-  logic                   push;
-  logic                   pop;
-  logic                   fetch;
-  logic [ ADDR_WIDTH-1:0] write_addr_r;
-  logic [ ADDR_WIDTH-1:0] write_addr_nxt;
-  logic [ ADDR_WIDTH-1:0] read_addr_r;
-  logic [ ADDR_WIDTH-1:0] read_addr_nxt;
-  logic [COUNT_WIDTH-1:0] count_r;
-  logic [COUNT_WIDTH-1:0] count_nxt;
-  logic [COUNT_WIDTH-1:0] stored_r;
-  logic [COUNT_WIDTH-1:0] stored_nxt;
-  logic                   head_valid_r;
-  logic                   head_valid_nxt;
-  logic                   full_r;
-  logic                   full_nxt;
+  logic                        push;
+  logic                        pop;
+  logic                        head_room;
+  logic                        bypass;
+  logic                        ram_push;
+  logic                        fetch;
+  logic                        returned;
+  logic [    READ_LATENCY-1:0] return_r;
+  logic [           WIDTH-1:0] ram_rdata;
+  logic [     COUNT_WIDTH-1:0] count_r;
+  logic [     COUNT_WIDTH-1:0] count_nxt;
+  logic [     COUNT_WIDTH-1:0] stored_r;
+  logic [     COUNT_WIDTH-1:0] stored_nxt;
+  logic [HEAD_COUNT_WIDTH-1:0] head_count_r;
+  logic [HEAD_COUNT_WIDTH-1:0] head_count_nxt;
+  logic                        full_r;
+  logic [           WIDTH-1:0] head_data_r     [HEAD_DEPTH];
+  logic [           WIDTH-1:0] head_data_nxt   [HEAD_DEPTH];
+  logic [      HEAD_DEPTH-1:0] head_filled_r;
+  logic [      HEAD_DEPTH-1:0] head_filled_nxt;
 
-  // An entry spends three cycles from push to pop, so fewer entries cannot sustain one per cycle
-  if (DEPTH < 3) begin : g_depth_check
-    $error("tct_fifo: DEPTH %0d is below the minimum of 3", DEPTH);
+  // One entry cannot take a push in the cycle it is popped, so it would halve the rate
+  if (DEPTH < 2) begin : g_depth_check
+    $error("tct_fifo: DEPTH %0d is below the minimum of 2", DEPTH);
   end
 
   // Handshakes
-  assign push  = i_push_valid && o_push_ready;
-  assign pop   = o_pop_valid && i_pop_ready;
+  assign push = i_push_valid && o_push_ready;
+  assign pop = o_pop_valid && i_pop_ready;
 
-  // The head entry waits in the RAM read register, which holds between reads. An entry pushed into
-  // an empty FIFO therefore appears on the pop side two cycles later.
-  assign fetch = (stored_r != '0) && (!head_valid_r || pop);
+  // Route a push past the RAM while the RAM holds nothing. A head slot is taken when a read is
+  // requested, so data returns to its place in order while later pushes go past it. No read is
+  // requested in reset, where the state may still be random.
+  assign head_room = (head_count_r != HEAD_FULL) || pop;
+  assign bypass = push && (stored_r == '0) && head_room;
+  assign ram_push = push && !bypass;
+  assign fetch = i_rst_n && (stored_r != '0) && head_room;
+  assign returned = return_r[READ_LATENCY-1];
 
-  // Next state
+  // Count the entries
   always_comb begin
-    write_addr_nxt = write_addr_r;
-    if (push) begin
-      write_addr_nxt = (write_addr_r == LAST_ADDR) ? '0 : write_addr_r + 1'b1;
-    end
-
-    read_addr_nxt = read_addr_r;
-    if (fetch) begin
-      read_addr_nxt = (read_addr_r == LAST_ADDR) ? '0 : read_addr_r + 1'b1;
-    end
-
     count_nxt = count_r + COUNT_WIDTH'(push) - COUNT_WIDTH'(pop);
-    stored_nxt = stored_r + COUNT_WIDTH'(push) - COUNT_WIDTH'(fetch);
-    head_valid_nxt = fetch || (head_valid_r && !pop);
-    full_nxt = count_nxt == FULL_COUNT;
+    stored_nxt = stored_r + COUNT_WIDTH'(ram_push) - COUNT_WIDTH'(fetch);
+    head_count_nxt = head_count_r + HEAD_COUNT_WIDTH'(bypass || fetch) - HEAD_COUNT_WIDTH'(pop);
+  end
+
+  // Shift the head on a pop, then fill the oldest slot still waiting for its read and the slot
+  // after the last one taken
+  always_comb begin
+    logic [HEAD_DEPTH-1:0] waiting;
+    logic                  filled_below;
+    for (int slot = 0; slot < HEAD_DEPTH; slot++) begin
+      if (pop && (slot + 1 < HEAD_DEPTH)) begin
+        head_data_nxt[slot]   = head_data_r[slot+1];
+        head_filled_nxt[slot] = head_filled_r[slot+1];
+      end else if (pop) begin
+        head_data_nxt[slot]   = head_data_r[slot];
+        head_filled_nxt[slot] = 1'b0;
+      end else begin
+        head_data_nxt[slot]   = head_data_r[slot];
+        head_filled_nxt[slot] = head_filled_r[slot];
+      end
+    end
+
+    filled_below = 1'b1;
+    for (int slot = 0; slot < HEAD_DEPTH; slot++) begin
+      waiting[slot] = filled_below && !head_filled_nxt[slot];
+      filled_below  = filled_below && head_filled_nxt[slot];
+    end
+
+    for (int slot = 0; slot < HEAD_DEPTH; slot++) begin
+      if (returned && waiting[slot]) begin
+        head_data_nxt[slot]   = ram_rdata;
+        head_filled_nxt[slot] = 1'b1;
+      end
+      if (bypass && (HEAD_COUNT_WIDTH'(slot) == head_count_r - HEAD_COUNT_WIDTH'(pop))) begin
+        head_data_nxt[slot]   = i_push_data;
+        head_filled_nxt[slot] = 1'b1;
+      end
+    end
   end
 
   // State registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_addr_r <= '0;
-      read_addr_r <= '0;
       count_r <= '0;
       stored_r <= '0;
-      head_valid_r <= 1'b0;
+      head_count_r <= '0;
+      head_filled_r <= '0;
+      return_r <= '0;
       full_r <= 1'b0;
     end else begin
-      write_addr_r <= write_addr_nxt;
-      read_addr_r <= read_addr_nxt;
       count_r <= count_nxt;
       stored_r <= stored_nxt;
-      head_valid_r <= head_valid_nxt;
-      full_r <= full_nxt;
+      head_count_r <= head_count_nxt;
+      head_filled_r <= head_filled_nxt;
+      return_r <= {return_r[READ_LATENCY-2:0], fetch};
+      full_r <= count_nxt == FULL_COUNT;
     end
   end
 
-  // Storage
-  tct_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_we   (push),
-      .i_waddr(write_addr_r),
-      .i_wdata(i_push_data),
-      .i_re   (fetch),
-      .i_raddr(read_addr_r),
-      .o_rdata(o_pop_data)
-  );
+  always_ff @(posedge i_clk) begin
+    head_data_r <= head_data_nxt;
+  end
+
+  // Storage behind the head
+  if (RAM_DEPTH > 0) begin : g_ram
+    logic [RAM_ADDR_WIDTH-1:0] write_addr_r;
+    logic [RAM_ADDR_WIDTH-1:0] read_addr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_addr_r <= '0;
+        read_addr_r  <= '0;
+      end else begin
+        if (ram_push) begin
+          write_addr_r <= (write_addr_r == LAST_ADDR) ? '0 : write_addr_r + 1'b1;
+        end
+        if (fetch) begin
+          read_addr_r <= (read_addr_r == LAST_ADDR) ? '0 : read_addr_r + 1'b1;
+        end
+      end
+    end
+
+    tct_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (ram_push),
+        .i_waddr(write_addr_r),
+        .i_wdata(i_push_data),
+        .i_re   (fetch),
+        .i_raddr(read_addr_r),
+        .o_rdata(ram_rdata)
+    );
+  end else begin : g_head_only
+    assign ram_rdata = '0;
+  end
 
   // Outputs
   assign o_push_ready = i_rst_n && !full_r;
-  assign o_pop_valid = i_rst_n && head_valid_r;
+  assign o_pop_valid = i_rst_n && head_filled_r[0];
+  assign o_pop_data = head_data_r[0];
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
@@ -128,7 +200,7 @@ module tct_fifo #(
 
   // Counter checks
   a_count_split :
-  assert property (count_r == stored_r + COUNT_WIDTH'(head_valid_r));
+  assert property (count_r == stored_r + COUNT_WIDTH'(head_count_r));
 
   a_full_flag :
   assert property (full_r == (count_r == FULL_COUNT));
@@ -138,6 +210,17 @@ module tct_fifo #(
     a_count_max :
     assert property (count_r <= FULL_COUNT);
   end
+
+  // The RAM holds entries only behind a full head, which keeps the head ahead of its reads
+  a_head_full_while_stored :
+  assert property (stored_r != '0 |-> head_count_r == HEAD_FULL);
+
+  a_head_count_max :
+  assert property (head_count_r <= HEAD_FULL);
+
+  // Slots taken are the filled ones and the reads in flight
+  a_head_slots :
+  assert property (int'(head_count_r) == $countones(head_filled_r) + $countones(return_r));
 `endif
 
 endmodule

@@ -41,7 +41,7 @@ module tct_readout_gather
     input calib_fire_t i_calib_fire,
     input record_t     i_calib_rec,
 
-    // Frame request and its records three cycles later
+    // Frame request and its records RAM_READ_LATENCY + 2 cycles later
     input  logic                      i_read_valid,
     input  frame_t                    i_read_frame,
     output logic                      o_frame_valid,
@@ -85,57 +85,65 @@ module tct_readout_gather
     record_t calib;
   } mc_entry_t;
 
-  cluster_entry_t                       cluster_wdata;
-  cluster_entry_t                       cluster_rdata;
-  single_entry_t                        single_wdata;
-  single_entry_t                        single_rdata;
-  pair_entry_t                          pair_wdata;
-  pair_entry_t                          pair_rdata;
-  mc_entry_t                            mc_wdata;
-  mc_entry_t                            mc_rdata;
-  logic           [  GATHER_ADDR_W-1:0] cluster_waddr;
-  logic           [  GATHER_ADDR_W-1:0] single_waddr;
-  logic           [  GATHER_ADDR_W-1:0] read_addr;
-  logic           [  GATHER_SLOT_W-1:0] pair_waddr;
-  logic           [  GATHER_SLOT_W-1:0] mc_waddr;
-  logic           [  GATHER_SLOT_W-1:0] frame_addr;
-  logic           [   GATHER_DEPTH-1:0] cluster_written_r;
-  logic           [   GATHER_DEPTH-1:0] single_written_r;
-  logic           [   GATHER_SLOTS-1:0] pair_written_r;
-  logic           [   GATHER_SLOTS-1:0] mc_written_r;
-  logic                                 read_top_r;
-  logic                                 read_bottom_r;
-  frame_t                               read_frame_r;
-  logic                                 read_cluster_written_r;
-  logic                                 read_single_written_r;
-  logic                                 read_pair_written_r;
-  logic                                 read_mc_written_r;
-  logic                                 top_cluster_match_r;
-  logic           [   MAX_CLUSTERS-1:0] top_cluster_valid_r;
-  record_t        [   MAX_CLUSTERS-1:0] top_cluster_rec_r;
-  record_t        [   MAX_CLUSTERS-1:0] top_position_rec_r;
-  record_t        [   MAX_CLUSTERS-1:0] top_polar_rec_r;
-  logic           [    NUM_SINGLES-1:0] top_single_fire_r;
-  record_t        [    NUM_SINGLES-1:0] top_single_rec_r;
-  logic                                 cluster_match;
-  logic                                 single_match;
-  logic                                 pair_match;
-  logic                                 mc_match;
-  logic           [    FRAME_WORDS-1:0] word_valid_nxt;
-  record_t        [    FRAME_WORDS-1:0] word_nxt;
-  logic                                 frame_valid_r;
-  frame_t                               frame_r;
-  logic                                 frame_present_r;
-  logic                                 frame_released_r;
-  logic                                 read_released_r;
-  logic           [RELEASED_FRAMES-1:0] released_map_r;
-  logic           [RELEASED_FRAMES-1:0] skipped;
-  logic                                 rel_seen_r;
-  frame_t                               rel_prev_r;
-  logic           [     RELEASED_W-1:0] skip_first;
-  logic           [     RELEASED_W-1:0] skip_count;
-  logic           [    FRAME_WORDS-1:0] word_valid_r;
-  record_t        [    FRAME_WORDS-1:0] word_r;
+  cluster_entry_t                        cluster_wdata;
+  cluster_entry_t                        cluster_rdata;
+  single_entry_t                         single_wdata;
+  single_entry_t                         single_rdata;
+  pair_entry_t                           pair_wdata;
+  pair_entry_t                           pair_rdata;
+  mc_entry_t                             mc_wdata;
+  mc_entry_t                             mc_rdata;
+  logic           [   GATHER_ADDR_W-1:0] cluster_waddr;
+  logic           [   GATHER_ADDR_W-1:0] single_waddr;
+  logic           [   GATHER_ADDR_W-1:0] read_addr;
+  logic           [   GATHER_SLOT_W-1:0] pair_waddr;
+  logic           [   GATHER_SLOT_W-1:0] mc_waddr;
+  logic           [   GATHER_SLOT_W-1:0] frame_addr;
+  logic           [    GATHER_DEPTH-1:0] cluster_written_r;
+  logic           [    GATHER_DEPTH-1:0] single_written_r;
+  logic           [    GATHER_SLOTS-1:0] pair_written_r;
+  logic           [    GATHER_SLOTS-1:0] mc_written_r;
+  logic                                  read_top_r;
+  frame_t                                read_frame_r;
+  logic                                  read_pair_written_r;
+  logic                                  read_mc_written_r;
+  logic           [RAM_READ_LATENCY-1:0] return_top_r;
+  logic           [RAM_READ_LATENCY-1:0] return_bottom_r;
+  frame_t         [RAM_READ_LATENCY-1:0] return_frame_r;
+  logic           [RAM_READ_LATENCY-1:0] return_cluster_written_r;
+  logic           [RAM_READ_LATENCY-1:0] return_single_written_r;
+  logic           [RAM_READ_LATENCY-1:0] return_pair_written_r;
+  logic           [RAM_READ_LATENCY-1:0] return_mc_written_r;
+  logic           [RAM_READ_LATENCY-1:0] return_released_r;
+  logic                                  top_return;
+  logic                                  bottom_return;
+  frame_t                                return_frame;
+  logic                                  top_cluster_match_r;
+  logic           [    MAX_CLUSTERS-1:0] top_cluster_valid_r;
+  record_t        [    MAX_CLUSTERS-1:0] top_cluster_rec_r;
+  record_t        [    MAX_CLUSTERS-1:0] top_position_rec_r;
+  record_t        [    MAX_CLUSTERS-1:0] top_polar_rec_r;
+  logic           [     NUM_SINGLES-1:0] top_single_fire_r;
+  record_t        [     NUM_SINGLES-1:0] top_single_rec_r;
+  logic                                  cluster_match;
+  logic                                  single_match;
+  logic                                  pair_match;
+  logic                                  mc_match;
+  logic           [     FRAME_WORDS-1:0] word_valid_nxt;
+  record_t        [     FRAME_WORDS-1:0] word_nxt;
+  logic                                  frame_valid_r;
+  frame_t                                frame_r;
+  logic                                  frame_present_r;
+  logic                                  frame_released_r;
+  logic                                  read_released_r;
+  logic           [ RELEASED_FRAMES-1:0] released_map_r;
+  logic           [ RELEASED_FRAMES-1:0] skipped;
+  logic                                  rel_seen_r;
+  frame_t                                rel_prev_r;
+  logic           [      RELEASED_W-1:0] skip_first;
+  logic           [      RELEASED_W-1:0] skip_count;
+  logic           [     FRAME_WORDS-1:0] word_valid_r;
+  record_t        [     FRAME_WORDS-1:0] word_r;
 
   // Write each half-frame or frame into the slot of its frame
   assign cluster_waddr = {i_cluster_frame[GATHER_SLOT_W-1:0], i_cluster_top};
@@ -169,6 +177,7 @@ module tct_readout_gather
       .WIDTH($bits(cluster_entry_t))
   ) u_cluster_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_cluster_valid),
       .i_waddr(cluster_waddr),
       .i_wdata(cluster_wdata),
@@ -182,6 +191,7 @@ module tct_readout_gather
       .WIDTH($bits(single_entry_t))
   ) u_single_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_single_valid),
       .i_waddr(single_waddr),
       .i_wdata(single_wdata),
@@ -195,6 +205,7 @@ module tct_readout_gather
       .WIDTH($bits(pair_entry_t))
   ) u_pair_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_pair_valid),
       .i_waddr(pair_waddr),
       .i_wdata(pair_wdata),
@@ -208,6 +219,7 @@ module tct_readout_gather
       .WIDTH($bits(mc_entry_t))
   ) u_mc_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_mc_valid),
       .i_waddr(mc_waddr),
       .i_wdata(mc_wdata),
@@ -266,14 +278,17 @@ module tct_readout_gather
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_top_r <= 1'b0;
-      read_bottom_r <= 1'b0;
+      return_top_r <= '0;
+      return_bottom_r <= '0;
     end else begin
       read_top_r <= i_read_valid;
-      read_bottom_r <= read_top_r;
+      return_top_r <= {return_top_r[RAM_READ_LATENCY-2:0], i_read_valid};
+      return_bottom_r <= {return_bottom_r[RAM_READ_LATENCY-2:0], read_top_r};
     end
   end
 
-  // The pair and multiplicity entries are read once and hold until the next request
+  // The pair and multiplicity entries are read with the top half and hold until the next read
+  // returns
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
       read_frame_r <= i_read_frame;
@@ -281,21 +296,42 @@ module tct_readout_gather
       read_pair_written_r <= pair_written_r[frame_addr];
       read_mc_written_r <= mc_written_r[frame_addr];
     end
-    if (i_read_valid || read_top_r) begin
-      read_cluster_written_r <= cluster_written_r[read_addr];
-      read_single_written_r  <= single_written_r[read_addr];
-    end
   end
 
-  // Match the tags of the entries just read
-  assign cluster_match = read_cluster_written_r && (cluster_rdata.frame == read_frame_r);
-  assign single_match = read_single_written_r && (single_rdata.frame == read_frame_r);
-  assign pair_match = read_pair_written_r && (pair_rdata.frame == read_frame_r);
-  assign mc_match = read_mc_written_r && (mc_rdata.frame == read_frame_r);
+  // Carry the tags of each read to its data. The written bits are taken in the cycle of the read,
+  // because the read does not see a write of that cycle.
+  always_ff @(posedge i_clk) begin
+    return_frame_r <= {
+      return_frame_r[RAM_READ_LATENCY-2:0], i_read_valid ? i_read_frame : read_frame_r
+    };
+    return_cluster_written_r <= {
+      return_cluster_written_r[RAM_READ_LATENCY-2:0], cluster_written_r[read_addr]
+    };
+    return_single_written_r <= {
+      return_single_written_r[RAM_READ_LATENCY-2:0], single_written_r[read_addr]
+    };
+    return_pair_written_r <= {return_pair_written_r[RAM_READ_LATENCY-2:0], read_pair_written_r};
+    return_mc_written_r <= {return_mc_written_r[RAM_READ_LATENCY-2:0], read_mc_written_r};
+    return_released_r <= {return_released_r[RAM_READ_LATENCY-2:0], read_released_r};
+  end
+
+  assign top_return = return_top_r[RAM_READ_LATENCY-1];
+  assign bottom_return = return_bottom_r[RAM_READ_LATENCY-1];
+  assign return_frame = return_frame_r[RAM_READ_LATENCY-1];
+
+  // Match the tags of the entries just returned. The pair and multiplicity tags are taken with the
+  // bottom half, which is when they are used.
+  assign cluster_match = return_cluster_written_r[RAM_READ_LATENCY-1] &&
+      (cluster_rdata.frame == return_frame);
+  assign single_match = return_single_written_r[RAM_READ_LATENCY-1] &&
+      (single_rdata.frame == return_frame);
+  assign pair_match = return_pair_written_r[RAM_READ_LATENCY-1] &&
+      (pair_rdata.frame == return_frame);
+  assign mc_match = return_mc_written_r[RAM_READ_LATENCY-1] && (mc_rdata.frame == return_frame);
 
   // Hold the top half
   always_ff @(posedge i_clk) begin
-    if (read_top_r) begin
+    if (top_return) begin
       top_cluster_match_r <= cluster_match;
       top_cluster_valid_r <= cluster_match ? cluster_rdata.valid : '0;
       top_cluster_rec_r <= cluster_rdata.cluster;
@@ -344,15 +380,15 @@ module tct_readout_gather
     if (!i_rst_n) begin
       frame_valid_r <= 1'b0;
     end else begin
-      frame_valid_r <= read_bottom_r;
+      frame_valid_r <= bottom_return;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_bottom_r) begin
-      frame_r <= read_frame_r;
+    if (bottom_return) begin
+      frame_r <= return_frame;
       frame_present_r <= top_cluster_match_r || cluster_match;
-      frame_released_r <= read_released_r;
+      frame_released_r <= return_released_r[RAM_READ_LATENCY-1];
       word_valid_r <= word_valid_nxt;
       word_r <= word_nxt;
     end

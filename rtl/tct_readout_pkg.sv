@@ -13,6 +13,10 @@ package tct_readout_pkg;
   localparam int ROW_COUNT_W = $clog2(ROW_WORDS + 1);
   typedef logic [GROUP_WORDS-1:0][RECORD_W-1:0] group_t;
 
+  // Ring reads, cycles from request to data. The group is registered once more after the RAM.
+  localparam int GROUP_READ_LATENCY = RAM_READ_LATENCY + 1;
+  localparam int INDEX_READ_LATENCY = RAM_READ_LATENCY;
+
   // Slots of one frame, in ring order, each cluster followed by its position and polar records
   localparam int CLUSTER_WORDS = 3;
   localparam int HALF_WORDS = CLUSTER_WORDS * MAX_CLUSTERS;

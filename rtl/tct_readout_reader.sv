@@ -48,7 +48,7 @@ module tct_readout_reader
 
   localparam int OUT_DEPTH = 8;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int SPAN_DEPTH = 8;
+  localparam int SPAN_DEPTH = 10;
   localparam int SPAN_COUNT_W = $clog2(SPAN_DEPTH + 1);
   localparam int SPAN_W = $bits(index_entry_t);
 
@@ -66,107 +66,106 @@ module tct_readout_reader
     ITEM_TRAILER
   } item_e;
 
-  state_e                             state_r;
-  state_e                             state_nxt;
+  state_e state_r;
+  state_e state_nxt;
 
   // Event, latched at the start of service
-  frame_t                             event_frame_r;
-  logic         [       WINDOW_W-1:0] event_before_r;
-  logic         [       WINDOW_W-1:0] event_after_r;
-  logic         [   WORD_LIMIT_W-1:0] event_limit_r;
-  logic                               event_dropped_r;
-  logic         [   WORD_COUNT_W-1:0] event_number_r;
-  logic                               event_expired_r;
-  logic                               event_lost_r;
-  logic                               event_trunc_r;
-  logic         [   WORD_LIMIT_W-1:0] records_r;
-  logic                               drop_pending_r;
-  logic                               start;
-  frame_t                             event_lag;
-  logic                               expire_now;
+  frame_t event_frame_r;
+  logic [WINDOW_W-1:0] event_before_r;
+  logic [WINDOW_W-1:0] event_after_r;
+  logic [WORD_LIMIT_W-1:0] event_limit_r;
+  logic event_dropped_r;
+  logic [WORD_COUNT_W-1:0] event_number_r;
+  logic event_expired_r;
+  logic event_lost_r;
+  logic event_trunc_r;
+  logic [WORD_LIMIT_W-1:0] records_r;
+  logic drop_pending_r;
+  logic start;
+  frame_t event_lag;
+  logic expire_now;
 
   // Index scan
-  frame_t                             scan_frame_r;
-  logic         [WINDOW_FRAMES_W-1:0] scan_left_r;
-  logic                               scan_issue;
-  logic                               scan_pair;
-  logic                               scan1_valid_r;
-  logic                               scan1_pair_r;
-  frame_t                             scan1_frame_r;
-  logic                               scan2_valid_r;
-  logic                               scan2_pair_r;
-  frame_t                             scan2_frame_r;
-  index_entry_t [                1:0] scan2_entry_r;
-  logic         [                1:0] scan1_written_r;
-  logic         [                1:0] scan2_written_r;
-  logic                               scan3_written_r;
-  logic                               check_written;
-  logic                               scan3_valid_r;
-  frame_t                             scan3_frame_r;
-  index_entry_t                       scan3_entry_r;
-  logic                               check_valid;
-  frame_t                             check_frame;
-  index_entry_t                       check_entry;
-  logic                               check_available;
-  logic                               span_push;
-  index_entry_t                       span_push_data;
-  logic                               span_push_ready;
-  logic                               span_pop_valid;
-  logic                               span_pop;
-  logic                               span_direct;
-  logic                               span_take;
-  index_entry_t                       span_next;
-  logic         [         SPAN_W-1:0] span_pop_bits;
-  index_entry_t                       span_pop_data;
-  logic         [   SPAN_COUNT_W-1:0] span_count;
-  logic                               span_space;
-  logic                               scan_done;
+  frame_t scan_frame_r;
+  logic [WINDOW_FRAMES_W-1:0] scan_left_r;
+  logic scan_issue;
+  logic scan_pair;
+  logic [INDEX_READ_LATENCY-1:0] lookup_valid_r;
+  logic [INDEX_READ_LATENCY-1:0] lookup_pair_r;
+  frame_t [INDEX_READ_LATENCY-1:0] lookup_frame_r;
+  logic [INDEX_READ_LATENCY-1:0][1:0] lookup_written_r;
+  logic lookup_done;
+  frame_t lookup_frame;
+  logic [1:0] lookup_written;
+  logic second_valid_r;
+  frame_t second_frame_r;
+  index_entry_t second_entry_r;
+  logic second_written_r;
+  logic check_written;
+  logic check_valid;
+  frame_t check_frame;
+  index_entry_t check_entry;
+  logic check_available;
+  logic span_push;
+  index_entry_t span_push_data;
+  logic span_push_ready;
+  logic span_pop_valid;
+  logic span_pop;
+  logic span_direct;
+  logic span_take;
+  index_entry_t span_next;
+  logic [SPAN_W-1:0] span_pop_bits;
+  index_entry_t span_pop_data;
+  logic [SPAN_COUNT_W-1:0] span_count;
+  logic span_space;
+  logic scan_done;
 
   // Word reads
-  logic                               current_valid_r;
-  frame_t                             current_frame_r;
-  logic         [   WORD_INDEX_W-1:0] current_word_r;
-  logic         [    ROW_COUNT_W-1:0] current_left_r;
-  logic                               group_loaded_r;
-  frame_t                             distance;
-  logic                               row_intact;
-  logic                               fetch;
-  logic                               intact;
-  logic                               limit_hit;
-  logic                               word_step;
-  logic                               word_read;
-  logic                               current_done;
-  logic                               body_done;
+  logic current_valid_r;
+  frame_t current_frame_r;
+  logic [WORD_INDEX_W-1:0] current_word_r;
+  logic [ROW_COUNT_W-1:0] current_left_r;
+  logic group_loaded_r;
+  frame_t distance;
+  logic row_intact;
+  logic fetch;
+  logic intact;
+  logic limit_hit;
+  logic word_step;
+  logic word_read;
+  logic current_done;
+  logic body_done;
 
   // Item pipeline
-  logic                               out_space;
-  logic                               item_valid;
-  item_e                              item_kind;
-  record_t                            item_word;
-  logic         [   MASK_INDEX_W-1:0] mask_index_r;
-  logic                               mask_last;
-  logic                               stage1_valid_r;
-  item_e                              stage1_kind_r;
-  record_t                            stage1_word_r;
-  logic         [   MASK_INDEX_W-1:0] stage1_mask_index_r;
-  logic         [ GROUP_OFFSET_W-1:0] stage1_offset_r;
-  logic                               stage2_valid_r;
-  item_e                              stage2_kind_r;
-  record_t                            stage2_word_r;
-  logic         [   MASK_INDEX_W-1:0] stage2_mask_index_r;
-  logic         [ GROUP_OFFSET_W-1:0] stage2_offset_r;
-  record_t                            ring_word;
-  record_t                            mask_word;
-  record_t                            out_word;
-  logic                               out_push_ready;
-  logic         [    OUT_COUNT_W-1:0] out_count;
-  logic         [         RECORD_W:0] out_pop_data;
-  logic         [   WORD_COUNT_W-1:0] word_count;
+  logic out_space;
+  logic item_valid;
+  item_e item_kind;
+  record_t item_word;
+  logic [MASK_INDEX_W-1:0] mask_index_r;
+  logic mask_last;
+  logic [GROUP_READ_LATENCY-1:0] stage_valid_r;
+  item_e stage_kind_r[GROUP_READ_LATENCY];
+  record_t [GROUP_READ_LATENCY-1:0] stage_word_r;
+  logic [GROUP_READ_LATENCY-1:0][MASK_INDEX_W-1:0] stage_mask_index_r;
+  logic [GROUP_READ_LATENCY-1:0][GROUP_OFFSET_W-1:0] stage_offset_r;
+  logic out_valid;
+  item_e out_kind;
+  record_t out_item_word;
+  logic [MASK_INDEX_W-1:0] out_mask_index;
+  logic [GROUP_OFFSET_W-1:0] out_offset;
+  record_t ring_word;
+  record_t mask_word;
+  record_t out_word;
+  logic out_push_ready;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [RECORD_W:0] out_pop_data;
+  logic [WORD_COUNT_W-1:0] word_count;
 
   // Room for every item in flight
-  assign out_space = (int'(out_count) + int'(stage1_valid_r) + int'(stage2_valid_r)) < OUT_DEPTH;
-  assign span_space = (int'(span_count) + 2 * int'(scan1_valid_r) + 2 * int'(scan2_valid_r) +
-      int'(scan3_valid_r) + 2) <= SPAN_DEPTH;
+  assign out_space = (int'(out_count) + $countones(stage_valid_r)) < OUT_DEPTH;
+  assign span_space = (int'(span_count) + 2 * $countones(
+      lookup_valid_r
+  ) + int'(second_valid_r) + 2) <= SPAN_DEPTH;
 
   // Start an event once the head's window is written or gone
   assign start = (state_r == ST_IDLE) && i_head_valid && i_head_ready && out_space;
@@ -185,43 +184,42 @@ module tct_readout_reader
   assign o_index_re = scan_issue;
   assign o_index_addr = scan_frame_r[INDEX_ADDR_W-1:0];
 
+  // Follow each index read to its entries. The written bits are taken with the read, which sees the
+  // index as of the same writes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan1_valid_r <= 1'b0;
-      scan2_valid_r <= 1'b0;
-      scan3_valid_r <= 1'b0;
+      lookup_valid_r <= '0;
+      second_valid_r <= 1'b0;
     end else begin
-      scan1_valid_r <= scan_issue;
-      scan2_valid_r <= scan1_valid_r;
-      scan3_valid_r <= scan2_valid_r && scan2_pair_r;
+      lookup_valid_r <= {lookup_valid_r[INDEX_READ_LATENCY-2:0], scan_issue};
+      second_valid_r <= lookup_done && lookup_pair_r[INDEX_READ_LATENCY-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (scan_issue) begin
-      scan1_frame_r <= scan_frame_r;
-      scan1_written_r[0] <= i_row_written[scan_frame_r[INDEX_ADDR_W-1:0]];
-      scan1_written_r[1] <= i_row_written[INDEX_ADDR_W'(scan_frame_r[INDEX_ADDR_W-1:0]+1'b1)];
-      scan1_pair_r <= scan_pair;
-    end
-    if (scan1_valid_r) begin
-      scan2_frame_r <= scan1_frame_r;
-      scan2_pair_r <= scan1_pair_r;
-      scan2_entry_r <= i_index_entry;
-      scan2_written_r <= scan1_written_r;
-    end
-    if (scan2_valid_r) begin
-      scan3_frame_r   <= scan2_frame_r + 1'b1;
-      scan3_entry_r   <= scan2_entry_r[1];
-      scan3_written_r <= scan2_written_r[1];
+    lookup_frame_r <= {lookup_frame_r[INDEX_READ_LATENCY-2:0], scan_frame_r};
+    lookup_pair_r <= {lookup_pair_r[INDEX_READ_LATENCY-2:0], scan_pair};
+    lookup_written_r <= {
+      lookup_written_r[INDEX_READ_LATENCY-2:0],
+      i_row_written[INDEX_ADDR_W'(scan_frame_r[INDEX_ADDR_W-1:0]+1'b1)],
+      i_row_written[scan_frame_r[INDEX_ADDR_W-1:0]]
+    };
+    if (lookup_done) begin
+      second_frame_r   <= lookup_frame + 1'b1;
+      second_entry_r   <= i_index_entry[1];
+      second_written_r <= lookup_written[1];
     end
   end
 
-  // Check the first frame of a read, then the second in the next cycle
-  assign check_valid = scan2_valid_r || scan3_valid_r;
-  assign check_frame = scan2_valid_r ? scan2_frame_r : scan3_frame_r;
-  assign check_entry = scan2_valid_r ? scan2_entry_r[0] : scan3_entry_r;
-  assign check_written = scan2_valid_r ? scan2_written_r[0] : scan3_written_r;
+  assign lookup_done = lookup_valid_r[INDEX_READ_LATENCY-1];
+  assign lookup_frame = lookup_frame_r[INDEX_READ_LATENCY-1];
+  assign lookup_written = lookup_written_r[INDEX_READ_LATENCY-1];
+
+  // Check the first frame of a read as its entry returns, then the second in the next cycle
+  assign check_valid = lookup_done || second_valid_r;
+  assign check_frame = lookup_done ? lookup_frame : second_frame_r;
+  assign check_entry = lookup_done ? i_index_entry[0] : second_entry_r;
+  assign check_written = lookup_done ? lookup_written[0] : second_written_r;
 
   // A frame is available when its row was written since reset and its entry still holds its
   // tag. No frame comparison with the first frame written is made, because it would wrap after
@@ -246,10 +244,11 @@ module tct_readout_reader
   );
 
   assign span_pop_data = span_pop_bits;
-  assign scan_done = (scan_left_r == '0) && !scan1_valid_r && !scan2_valid_r && !scan3_valid_r;
+  assign scan_done = (scan_left_r == '0) && (lookup_valid_r == '0) && !second_valid_r;
 
   // Check every group against the writer as it is read. A row stays intact until the writer
-  // reaches the next frame of the same row.
+  // reaches the next frame of the same row. The RAM takes the row in the cycle after the request,
+  // before a write requested in that cycle lands, so the data returned is the row checked here.
   assign distance = i_written_frame - current_frame_r;
   assign row_intact = !distance[FRAME_W-1] && (distance < FRAME_W'(INDEX_FRAMES));
   assign limit_hit = records_r == event_limit_r;
@@ -427,52 +426,56 @@ module tct_readout_reader
     end
   end
 
-  // Item pipeline, matching the two-cycle ring read
+  // Item pipeline, matching the ring's group read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage1_valid_r <= 1'b0;
-      stage2_valid_r <= 1'b0;
+      stage_valid_r <= '0;
     end else begin
-      stage1_valid_r <= item_valid;
-      stage2_valid_r <= stage1_valid_r;
+      stage_valid_r <= {stage_valid_r[GROUP_READ_LATENCY-2:0], item_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (item_valid) begin
-      stage1_kind_r <= item_kind;
-      stage1_word_r <= item_word;
-      stage1_mask_index_r <= mask_index_r;
-      stage1_offset_r <= current_word_r[GROUP_OFFSET_W-1:0];
+      stage_kind_r[0] <= item_kind;
+      stage_word_r[0] <= item_word;
+      stage_mask_index_r[0] <= mask_index_r;
+      stage_offset_r[0] <= current_word_r[GROUP_OFFSET_W-1:0];
     end
-    if (stage1_valid_r) begin
-      stage2_kind_r <= stage1_kind_r;
-      stage2_word_r <= stage1_word_r;
-      stage2_mask_index_r <= stage1_mask_index_r;
-      stage2_offset_r <= stage1_offset_r;
+    for (int stage = 1; stage < GROUP_READ_LATENCY; stage++) begin
+      if (stage_valid_r[stage-1]) begin
+        stage_kind_r[stage] <= stage_kind_r[stage-1];
+        stage_word_r[stage] <= stage_word_r[stage-1];
+        stage_mask_index_r[stage] <= stage_mask_index_r[stage-1];
+        stage_offset_r[stage] <= stage_offset_r[stage-1];
+      end
     end
   end
 
-  assign ring_word = i_group[stage2_offset_r];
+  assign out_valid = stage_valid_r[GROUP_READ_LATENCY-1];
+  assign out_kind = stage_kind_r[GROUP_READ_LATENCY-1];
+  assign out_item_word = stage_word_r[GROUP_READ_LATENCY-1];
+  assign out_mask_index = stage_mask_index_r[GROUP_READ_LATENCY-1];
+  assign out_offset = stage_offset_r[GROUP_READ_LATENCY-1];
+  assign ring_word = i_group[out_offset];
 
   // Channel mask of the cluster records sent
   tct_readout_mask u_mask (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(stage2_valid_r && (stage2_kind_r == ITEM_HEADER)),
-      .i_cluster_valid(stage2_valid_r && (stage2_kind_r == ITEM_RECORD) &&
-                       (ring_word[63:55] == TYPE_CLUSTER)),
+      .i_clear(out_valid && (out_kind == ITEM_HEADER)),
+      .i_cluster_valid(out_valid && (out_kind == ITEM_RECORD) && (ring_word[63:55] == TYPE_CLUSTER)),
       .i_yfield(ring_word[41:38]),
       .i_xfield(ring_word[37:32]),
-      .i_word_index(stage2_mask_index_r),
+      .i_word_index(out_mask_index),
       .o_word(mask_word)
   );
 
   always_comb begin
-    unique case (stage2_kind_r)
+    unique case (out_kind)
       ITEM_RECORD: out_word = ring_word;
       ITEM_MASK: out_word = mask_word;
-      default: out_word = stage2_word_r;
+      default: out_word = out_item_word;
     endcase
   end
 
@@ -483,9 +486,9 @@ module tct_readout_reader
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(stage2_valid_r),
+      .i_push_valid(out_valid),
       .o_push_ready(out_push_ready),
-      .i_push_data ({stage2_kind_r == ITEM_TRAILER, out_word}),
+      .i_push_data ({out_kind == ITEM_TRAILER, out_word}),
       .o_pop_valid (o_axis_tvalid),
       .i_pop_ready (i_axis_tready),
       .o_pop_data  (out_pop_data),
@@ -508,8 +511,7 @@ module tct_readout_reader
 
   // Mask words stay within the mask
   a_mask_index :
-  assert property (stage2_valid_r && (stage2_kind_r == ITEM_MASK) |->
-      int'(stage2_mask_index_r) < MASK_WORDS);
+  assert property (out_valid && (out_kind == ITEM_MASK) |-> int'(out_mask_index) < MASK_WORDS);
 
   // Stream held stable under backpressure
   a_stream_stable :
@@ -520,7 +522,7 @@ module tct_readout_reader
   ));
 
   a_out_room :
-  assert property (stage2_valid_r |-> out_push_ready);
+  assert property (out_valid |-> out_push_ready);
 
   a_span_room :
   assert property (span_push && !span_direct |-> span_push_ready);
@@ -530,7 +532,7 @@ module tct_readout_reader
 
   // The two frames of a read are checked in turn, never together
   a_check_one :
-  assert property (!(scan2_valid_r && scan3_valid_r));
+  assert property (!(lookup_done && second_valid_r));
 
   // No group is read once the writer has reached its row again
   // A group is fetched at its first word, so no word is taken from a group that was not read
@@ -560,36 +562,30 @@ module tct_readout_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start) begin
       record_seen_r <= 1'b0;
-    end else if (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame) begin
+    end else if (out_valid && (out_kind == ITEM_RECORD) && record_has_frame) begin
       record_seen_r <= 1'b1;
       last_record_frame_r <= record_frame;
     end
   end
 
   a_record_in_window :
-  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
+  assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
       |-> record_offset <= FRAME_W'(event_before_r) + FRAME_W'(event_after_r));
 
   a_records_in_order :
-  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
+  assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
       && record_seen_r |-> !record_step[FRAME_W-1]);
 
   // Every record sent belongs to the frame whose row was read, so no overwritten row is sent
-  frame_t item_frame1_r;
-  frame_t item_frame2_r;
+  frame_t [GROUP_READ_LATENCY-1:0] item_frame_r;
 
   always_ff @(posedge i_clk) begin
-    if (item_valid) begin
-      item_frame1_r <= current_frame_r;
-    end
-    if (stage1_valid_r) begin
-      item_frame2_r <= item_frame1_r;
-    end
+    item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], current_frame_r};
   end
 
   a_record_of_row :
-  assert property (stage2_valid_r && (stage2_kind_r == ITEM_RECORD) && record_has_frame
-      |-> record_frame == item_frame2_r);
+  assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
+      |-> record_frame == item_frame_r[GROUP_READ_LATENCY-1]);
 
   // Events leave in order, with one header and one trailer each
   a_trailer_last :

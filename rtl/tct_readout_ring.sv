@@ -15,13 +15,13 @@ module tct_readout_ring
     input group_t       [  ROW_GROUPS-1:0] i_row_wdata,
     input index_entry_t                    i_index_wdata,
 
-    // Group read, phase 1, held from two cycles later until the next read
+    // Group read, phase 1, held from GROUP_READ_LATENCY cycles later until the next read returns
     input  logic                       i_group_re,
     input  logic   [ INDEX_ADDR_W-1:0] i_group_row,
     input  logic   [GROUP_INDEX_W-1:0] i_group_index,
     output group_t                     o_group,
 
-    // Index read of a frame and the next, phase 1, entries one cycle later
+    // Index read of a frame and the next, phase 1, entries INDEX_READ_LATENCY cycles later
     input  logic                            i_index_re,
     input  logic         [INDEX_ADDR_W-1:0] i_index_addr,
     output index_entry_t [             1:0] o_index_entry
@@ -29,18 +29,18 @@ module tct_readout_ring
 
   localparam int GROUP_SLOTS = 1 << GROUP_INDEX_W;
 
-  logic         [   ROW_GROUPS-1:0]                   group_en;
-  logic         [ INDEX_ADDR_W-1:0]                   group_addr;
-  group_t       [   ROW_GROUPS-1:0]                   group_rdata;
-  group_t       [  GROUP_SLOTS-1:0]                   group_slot;
-  logic                                               group_read_r;
-  logic         [GROUP_INDEX_W-1:0]                   group_index_r;
-  group_t                                             group_r;
-  logic         [              1:0]                   bank_en;
-  logic         [              1:0][INDEX_ADDR_W-2:0] bank_addr;
-  index_entry_t [              1:0]                   bank_rdata;
-  logic         [ INDEX_ADDR_W-2:0]                   next_row;
-  logic                                               first_bank_r;
+  logic         [        ROW_GROUPS-1:0]                    group_en;
+  logic         [      INDEX_ADDR_W-1:0]                    group_addr;
+  group_t       [        ROW_GROUPS-1:0]                    group_rdata;
+  group_t       [       GROUP_SLOTS-1:0]                    group_slot;
+  logic         [GROUP_READ_LATENCY-2:0]                    group_read_r;
+  logic         [GROUP_READ_LATENCY-2:0][GROUP_INDEX_W-1:0] group_index_r;
+  group_t                                                   group_r;
+  logic         [                   1:0]                    bank_en;
+  logic         [                   1:0][ INDEX_ADDR_W-2:0] bank_addr;
+  index_entry_t [                   1:0]                    bank_rdata;
+  logic         [      INDEX_ADDR_W-2:0]                    next_row;
+  logic         [INDEX_READ_LATENCY-1:0]                    first_bank_r;
 
   // A row must be whole groups
   if (ROW_WORDS % GROUP_WORDS != 0) begin : g_group_check
@@ -61,6 +61,7 @@ module tct_readout_ring
         .WIDTH(GROUP_W)
     ) u_group (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (group_en[group]),
         .i_we   (i_row_we),
         .i_addr (group_addr),
@@ -69,12 +70,12 @@ module tct_readout_ring
     );
   end
 
-  // Take the group in the cycle after its read, before a write can change the output
+  // Follow each group read to its data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      group_read_r <= 1'b0;
+      group_read_r <= '0;
     end else begin
-      group_read_r <= i_group_re;
+      group_read_r <= {group_read_r[GROUP_READ_LATENCY-3:0], i_group_re};
     end
   end
 
@@ -87,12 +88,11 @@ module tct_readout_ring
     end
   end
 
+  // Register the selected group, so the group mux stays out of the reader's paths
   always_ff @(posedge i_clk) begin
-    if (i_group_re) begin
-      group_index_r <= i_group_index;
-    end
-    if (group_read_r) begin
-      group_r <= group_slot[group_index_r];
+    group_index_r <= {group_index_r[GROUP_READ_LATENCY-3:0], i_group_index};
+    if (group_read_r[GROUP_READ_LATENCY-2]) begin
+      group_r <= group_slot[group_index_r[GROUP_READ_LATENCY-2]];
     end
   end
 
@@ -112,6 +112,7 @@ module tct_readout_ring
         .WIDTH($bits(index_entry_t))
     ) u_bank (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bank_en[bank]),
         .i_we   (i_row_we),
         .i_addr (bank_addr[bank]),
@@ -121,13 +122,11 @@ module tct_readout_ring
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_index_re) begin
-      first_bank_r <= i_index_addr[0];
-    end
+    first_bank_r <= {first_bank_r[INDEX_READ_LATENCY-2:0], i_index_addr[0]};
   end
 
-  assign o_index_entry[0] = bank_rdata[first_bank_r];
-  assign o_index_entry[1] = bank_rdata[!first_bank_r];
+  assign o_index_entry[0] = bank_rdata[first_bank_r[INDEX_READ_LATENCY-1]];
+  assign o_index_entry[1] = bank_rdata[!first_bank_r[INDEX_READ_LATENCY-1]];
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

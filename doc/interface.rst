@@ -1303,8 +1303,8 @@ Readout
 The record ring holds one row of ``ROW_WORDS`` words for each of the last
 ``INDEX_FRAMES`` frames written, frame ``F`` in row ``F mod INDEX_FRAMES``. The
 frame index holds the frame number and word count of every row. The records of
-frame ``F`` are written in one cycle, a fixed few cycles after frame ``F + 30``
-is released, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
+frame ``F`` are written in one cycle, ``T_(F+30) + 8``, and can be read from the
+next cycle on, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
 whatever their number. A frame whose ``F + 30`` is never released, because it was
 never released itself or because a lowered ``ALIGN_DELAY`` passed over
 ``F + 30``, is never written, and a window frame that was never written is not
@@ -1318,8 +1318,10 @@ the ``L1A_DROPPED`` flag. ``o_busy`` is asserted while ``L1A_DEPTH - 4`` or more
 accepts wait in the queue (1 or more in the formal build). The accept whose event
 is being sent no longer counts. Accepts are
 served in arrival order, each once the records of frame ``F + AFTER`` or of a
-later frame have been written. An accept must arrive no later than counter frame
-``F + LATENCY + 512``.
+later frame have been written. When no earlier accept waits, no event is being
+sent and ``i_axis_tready`` is high, the header leaves seven cycles after the
+later of the accept and that write. An accept must arrive no later than counter
+frame ``F + LATENCY + 512``.
 
 An event contains these words in order:
 
@@ -1397,19 +1399,21 @@ build) at that window, and faster accepts wait in the queue.
 The writer rewrites one row every two cycles while the event takes ``W`` cycles
 per window frame, so a late event can lose the frames at the end of its window.
 Let ``c`` be the number of cycles from ``T_F`` to the cycle in which the header
-leaves. With ``o_axis_tready`` held high, frame ``F - BEFORE + k`` of the window
+leaves. With ``i_axis_tready`` held high, frame ``F - BEFORE + k`` of the window
 is complete when every earlier window frame was sent whole and
 
 .. code-block:: text
 
-    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k)
+    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k) + 7
 
 The whole window is therefore complete when
-``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER)``. An accept for frame ``F`` that
-arrives in counter frame ``F + LATENCY`` and finds the queue empty has ``c``
-close to ``2 * (LATENCY - ALIGN_DELAY)``, and every event sent before it adds its
-word count. Frames that fail the bound are left out and flagged as above, and
-frames within a few cycles of it may go either way.
+``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 7``. An accept for frame ``F``
+that arrives in phase 0 of counter frame ``F + LATENCY``, while the queue is
+empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 7``.
+Every event sent before it adds its word count and the four or five idle cycles
+that follow its header. A frame that misses the bound by more than four cycles is
+cut short and flagged as above, and one that misses it by four cycles or fewer may
+go either way.
 
 For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
 ``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even

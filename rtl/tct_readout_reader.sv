@@ -48,7 +48,7 @@ module tct_readout_reader
 
   localparam int OUT_DEPTH = 8;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int SPAN_DEPTH = 10;
+  localparam int SPAN_DEPTH = 12;
   localparam int SPAN_COUNT_W = $clog2(SPAN_DEPTH + 1);
   localparam int SPAN_W = $bits(index_entry_t);
 

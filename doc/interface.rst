@@ -206,7 +206,7 @@ Ports
    * - ``o_busy``
      - out
      - 1
-     - L1 accept queue nearly full
+     - Stop sending L1 accepts, because the queue is nearly full or a new accept could lose part of its window
    * - ``o_axis_tvalid``
      - out
      - 1
@@ -1314,12 +1314,11 @@ its event starts.
 
 An L1 accept for frame ``F`` enters a queue of ``L1A_DEPTH`` entries. An accept
 that finds the queue full is dropped and counted, and the next event sent carries
-the ``L1A_DROPPED`` flag. ``o_busy`` is asserted while ``L1A_DEPTH - 4`` or more
-accepts wait in the queue (1 or more in the formal build). The accept whose event
-is being sent no longer counts. Accepts are
-served in arrival order, each once the records of frame ``F + AFTER`` or of a
-later frame have been written. An accept must arrive no later than counter frame
-``F + LATENCY + 512``.
+the ``L1A_DROPPED`` flag. Accepts are served in arrival order, each once the
+records of frame ``F + AFTER`` or of a later frame have been written. An accept
+must arrive no later than counter frame ``F + LATENCY + 512``. ``o_busy`` tells
+the trigger supervisor to stop sending accepts, and is described under "Busy"
+below.
 
 An event contains these words in order:
 
@@ -1415,16 +1414,117 @@ For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
 ``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even
 with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
 is complete when at most nine events are sent before it, the one in progress
-included. An accept that finds nine or more waiting can lose the end of its
-window while ``o_busy`` is still low, because ``o_busy`` counts accepts and not
-words. At ``LATENCY`` 128 every accept that enters the queue is complete at a
-window of five frames.
+included. At ``LATENCY`` 128 every accept that enters the queue is complete at a
+window of five frames. ``o_busy`` keeps the supervisor from queueing an accept
+that would miss this bound.
 
 Index entries are not cleared by reset, but every row has a written bit that
 reset clears. A frame that a lowered ``ALIGN_DELAY`` skips keeps the entry of an
 older frame in its row, which is told apart by its frame number, and a row not
 written since reset is never read, even when its entry holds a matching frame
 number from before the reset.
+
+Busy
+~~~~
+
+``o_busy`` is asserted in a cycle when either of two terms holds at the end of
+the cycle before:
+
+- The queue term: ``L1A_DEPTH - 4`` or more accepts wait in the queue (1 or more
+  in the formal build). The accept whose event is being sent no longer counts.
+- The window term: an accept taken in this cycle could lose part of its window
+  at the settings in force.
+
+``o_busy`` is low in reset and in the first cycle after it. The formal build has
+the queue term alone, because its index of eight frames is rewritten long before
+an accept may arrive.
+
+The window term compares a drain bound ``Q`` with a deadline ``D``. ``Q`` is an
+upper bound, in cycles, on the time until every event already accepted has sent
+its trailer. Every event is counted with the same bound ``E``, whatever records
+it turns out to hold, and the quantities are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value in cycles
+   * - Event bound ``E``
+     - ``min(W * n, WORD_LIMIT) + n + MASK_WORDS + 18``, with
+       ``n = BEFORE + AFTER + 1``
+   * - Deadline ``D``
+     - ``2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512 - BEFORE) - BUSY_MARGIN``
+   * - Wait bound ``R``
+     - ``max(0, 2 * (AFTER + 30 + ALIGN_DELAY - LATENCY) + BUSY_MARGIN)``
+   * - ``BUSY_MARGIN``
+     - 16
+
+``W`` is the largest number of words in one frame (38 in the large build, 32 in
+the small build). ``E`` bounds the cycles from the moment an event can start to
+the cycle its trailer leaves, header, mask words, trailer and the reader's own
+gaps included. ``D`` is the time from the arrival of an accept for the oldest
+frame still allowed, ``F = X - LATENCY - 512`` in counter frame ``X``, to the
+rewrite of its first window frame. ``R`` bounds the time an accept for the
+newest frame allowed waits for its window to be written. ``BUSY_MARGIN`` covers
+the cycles between a row write and the reader's check, and the depth of the
+reader's pipeline.
+
+``Q`` is 0 after reset and is updated at the end of every cycle in two steps:
+
+1. When every accepted event has sent its trailer, in this cycle or earlier,
+   ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
+   cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and it never falls
+   below 0.
+2. When an accept was taken in the cycle, ``Q`` becomes ``max(Q, R) + E``. A
+   dropped accept is not taken.
+
+The window term is ``Q + E > D``, with ``Q`` as updated. The oldest frame is the
+worst case, because its records are all written, so it can start as soon as the
+events before it have been sent, and its window is the first to be rewritten.
+A newer frame can wait up to ``R`` for its records, and its window is rewritten
+two cycles later per frame, which covers that wait.
+
+The rule takes ``BEFORE``, ``AFTER``, ``WORD_LIMIT``, ``LATENCY`` and
+``ALIGN_DELAY`` from the commit that the readout switches to at the write of
+frame ``C``. A test may rely on ``o_busy`` following the rule to the cycle, except
+in the four cycles after such a switch.
+
+Busy guarantee
+~~~~~~~~~~~~~~
+
+An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
+``DATA_LOST`` when all of these hold:
+
+- It arrives in counter frame ``F + LATENCY`` or later, that is not before the
+  trigger word of frame ``F``, and no later than ``F + LATENCY + 512``.
+- Every frame of its window was released after the block took its sync.
+- ``i_axis_tready`` stays high from its arrival until its trailer leaves.
+- No commit is pending or waiting to switch at its arrival, and none switches
+  before its trailer leaves. No realignment happens in that time.
+
+You can therefore stop accepts while ``o_busy`` is high and rely on every event
+of an accept taken while it is low. An accept sent earlier than counter frame
+``F + LATENCY`` may wait longer than ``R`` for its records and delay the events
+behind it, so it is not covered.
+
+Backpressure delays every waiting event, and an event whose window is rewritten
+meanwhile is flagged with ``DATA_LOST``. ``Q`` does not fall in a stalled cycle,
+so ``o_busy`` stays asserted for as long as the waiting events still need, and
+an accept taken after the stall while ``o_busy`` is low is covered again once
+``i_axis_tready`` stays high.
+
+When ``E > D``, not even a lone accept for the oldest frame is complete, and
+``o_busy`` stays asserted. At ``ALIGN_DELAY`` 8 in the large build, every window
+up to 63 frames passes at ``LATENCY`` 287 or less, and at ``LATENCY`` 1,024 the
+largest symmetric window that passes is ``BEFORE = AFTER = 12``.
+
+With ``o_busy`` obeyed at full load, you can take one accept per ``E`` cycles on
+average. At a five-frame window that is one accept per 117 frames (94 in the
+small build), against the one per 107 frames (83) that the stream sustains,
+because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
+``ALIGN_DELAY`` 8 with a five-frame window, ``D - E`` is 846 cycles, so an
+accept is taken while three full-load events and most of a fourth are still to
+be sent.
 
 Configuration
 -------------

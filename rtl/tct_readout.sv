@@ -9,10 +9,7 @@ module tct_readout
 
     // Timebase
     input logic   i_phase,
-    // verilator lint_off UNUSEDSIGNAL
-    // The counter is part of every unit's timebase ports. The readout follows releases alone.
     input frame_t i_frame,
-    // verilator lint_on UNUSEDSIGNAL
     input logic   i_rel_valid,
     input frame_t i_rel_frame,
     input logic   i_synced,
@@ -60,7 +57,7 @@ module tct_readout
 
     // Configuration
     // verilator lint_off UNUSEDSIGNAL
-    // Only the readout fields of the configuration are used here.
+    // Only the readout and run fields of the configuration are used here.
     input cfg_t   i_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic   i_commit_pending,
@@ -121,6 +118,7 @@ module tct_readout
   logic                             pop;
   logic                             event_done;
   logic                             event_flagged;
+  logic                             queue_busy;
 
   // Active configuration
   frame_t                           commit_lag;
@@ -273,7 +271,7 @@ module tct_readout
       .i_l1a_valid     (i_l1a_valid),
       .i_l1a_frame     (i_l1a_frame),
       .o_drop          (drop),
-      .o_busy          (o_busy),
+      .o_busy          (queue_busy),
       .i_written_valid (written_valid),
       .i_written_frame (written_frame),
       .i_after         (after_r),
@@ -314,6 +312,29 @@ module tct_readout
       .i_axis_tready  (i_axis_tready),
       .o_event_done   (event_done),
       .o_event_flagged(event_flagged)
+  );
+
+  tct_readout_busy u_busy (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_take         (i_l1a_valid && !drop),
+      .i_take_frame   (i_l1a_frame),
+      .i_queue_busy   (queue_busy),
+      .o_busy         (o_busy),
+      .i_axis_tvalid  (o_axis_tvalid),
+      .i_axis_tready  (i_axis_tready),
+      .i_axis_tlast   (o_axis_tlast),
+      .i_axis_lost    (o_axis_tdata[53]),
+      .i_before       (before_r),
+      .i_after        (after_r),
+      .i_word_limit   (word_limit_r),
+      .i_cfg_run      (i_cfg.run),
+      .i_cfg_capture  (cfg_capture),
+      .i_cfg_switch   (cfg_switch),
+      .i_frame        (i_frame),
+      .i_written_valid(written_valid),
+      .i_written_frame(written_frame),
+      .i_cfg_pending  (i_commit_pending || staged_valid_r)
   );
 
   // Count events, drops and flagged events

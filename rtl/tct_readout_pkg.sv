@@ -39,6 +39,13 @@ package tct_readout_pkg;
   localparam int L1A_COUNT_W = $clog2(L1A_DEPTH + 1);
   localparam int BUSY_LEVEL = (L1A_DEPTH > 4) ? L1A_DEPTH - 4 : 1;
 
+  // Busy window term, in cycles. An accept may arrive up to L1A_LATE_FRAMES after its trigger
+  // word, and the term is kept only where the index outlasts that.
+  localparam int L1A_LATE_FRAMES = 512;
+  localparam int BUSY_MARGIN = 16;
+  localparam int BUSY_EVENT_GAPS = 16;
+  localparam bit BUSY_WINDOW_TERM = INDEX_FRAMES > L1A_LATE_FRAMES + LATENCY_MAX;
+
   // Event words
   localparam int WORD_COUNT_W = 16;
   localparam int MASK_INDEX_W = (MASK_WORDS > 1) ? $clog2(MASK_WORDS) : 1;

@@ -39,6 +39,7 @@ tct_readout.sv
 tct_readout_gather.sv
 tct_readout_mask.sv
 tct_readout_queue.sv
+tct_readout_busy.sv
 tct_readout_reader.sv
 tct_readout_ring.sv
 tct_readout_writer.sv

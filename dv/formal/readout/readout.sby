@@ -14,7 +14,7 @@ depth 100
 abc bmc3
 
 [script]
-read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo.sv tct_readout_gather.sv tct_readout_writer.sv tct_readout_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout.sv tct_readout_check.sv --top tct_readout_check
+read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo.sv tct_readout_gather.sv tct_readout_writer.sv tct_readout_ring.sv tct_readout_queue.sv tct_readout_busy.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout.sv tct_readout_check.sv --top tct_readout_check
 prep -top tct_readout_check
 
 [files]
@@ -29,6 +29,7 @@ prep -top tct_readout_check
 ../../../rtl/tct_readout_writer.sv
 ../../../rtl/tct_readout_ring.sv
 ../../../rtl/tct_readout_queue.sv
+../../../rtl/tct_readout_busy.sv
 ../../../rtl/tct_readout_mask.sv
 ../../../rtl/tct_readout_reader.sv
 ../../../rtl/tct_readout.sv

@@ -7,6 +7,7 @@
 ../../../rtl/tct_readout_ring.sv
 ../../../rtl/tct_readout_writer.sv
 ../../../rtl/tct_readout_queue.sv
+../../../rtl/tct_readout_busy.sv
 ../../../rtl/tct_readout_mask.sv
 ../../../rtl/tct_readout_gather.sv
 ../../../rtl/tct_readout_reader.sv

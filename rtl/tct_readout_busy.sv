@@ -1,0 +1,390 @@
+// Readout busy
+
+module tct_readout_busy
+  import tct_pkg::*;
+  import tct_readout_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Accepts
+    input  logic   i_take,
+    input  frame_t i_take_frame,
+    input  logic   i_queue_busy,
+    output logic   o_busy,
+
+    // Event stream
+    input logic i_axis_tvalid,
+    input logic i_axis_tready,
+    input logic i_axis_tlast,
+    input logic i_axis_lost,
+
+    // Active window and run settings
+    input logic     [    WINDOW_W-1:0] i_before,
+    input logic     [    WINDOW_W-1:0] i_after,
+    input logic     [WORD_LIMIT_W-1:0] i_word_limit,
+    input cfg_run_t                    i_cfg_run,
+    input logic                        i_cfg_capture,
+    input logic                        i_cfg_switch,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the assertions read the counter, the writer and the commit state.
+    input frame_t i_frame,
+    input logic   i_written_valid,
+    input frame_t i_written_frame,
+    input logic   i_cfg_pending
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int BOUND_W = 18;
+  localparam int LIMIT_W = BOUND_W + 2;
+  localparam int OUTSTANDING_W = L1A_COUNT_W + 2;
+  localparam int WINDOW_WORDS_W = $clog2(FRAME_WORDS * (MAX_WINDOW * 2 + 1) + 1);
+  localparam int FRAMES_W = FRAME_W + 2;
+
+  typedef logic [BOUND_W-1:0] bound_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+  typedef logic signed [FRAMES_W-1:0] frames_t;
+
+  // Window size, in frames and words
+  typedef struct packed {
+    logic [WINDOW_FRAMES_W-1:0] frames;
+    logic [WINDOW_WORDS_W-1:0]  words;
+    frames_t                    deadline_frames;
+    frames_t                    wait_frames;
+  } window_t;
+
+  // Event bound, deadline and wait bound in cycles
+  typedef struct packed {
+    bound_t event_bound;
+    limit_t deadline;
+    bound_t wait_bound;
+  } bounds_t;
+
+  // Limits that the drain bound is compared with
+  typedef struct packed {
+    limit_t limit;
+    limit_t limit_next;
+    limit_t limit_take;
+    limit_t limit_take_next;
+    bound_t wait_event;
+    bound_t wait_bound;
+    bound_t event_bound;
+    logic   idle_busy;
+    logic   idle_take_busy;
+    logic   wait_busy;
+  } limits_t;
+
+  function automatic window_t window_of(
+      logic [WINDOW_W-1:0] before_frames, logic [WINDOW_W-1:0] after_frames,
+      logic [WORD_LIMIT_W-1:0] word_limit, logic [ALIGN_W-1:0] align_delay,
+      logic [LATENCY_W-1:0] latency);
+    window_t                      window;
+    logic    [WINDOW_WORDS_W-1:0] words;
+    window.frames = WINDOW_FRAMES_W'(before_frames) + WINDOW_FRAMES_W'(after_frames) + 1'b1;
+    words = WINDOW_WORDS_W'(FRAME_WORDS) * WINDOW_WORDS_W'(window.frames);
+    window.words = (words < WINDOW_WORDS_W'(word_limit)) ? words : WINDOW_WORDS_W'(word_limit);
+    window.deadline_frames = frames_t'(INDEX_FRAMES + WORD_READY_FRAMES - L1A_LATE_FRAMES) +
+        frames_t'(align_delay) - frames_t'(latency) - frames_t'(before_frames);
+    window.wait_frames = frames_t'(WORD_READY_FRAMES) + frames_t'(after_frames) + frames_t'(align_delay) -
+        frames_t'(latency);
+    return window;
+  endfunction
+
+  function automatic bounds_t bounds_of(window_t window);
+    bounds_t bounds;
+    limit_t  wait_cycles;
+    bounds.event_bound = bound_t'(window.words) + bound_t'(window.frames) +
+        bound_t'(MASK_WORDS + 2 + BUSY_EVENT_GAPS);
+    bounds.deadline = 2 * limit_t'(window.deadline_frames) - limit_t'(BUSY_MARGIN);
+    wait_cycles = 2 * limit_t'(window.wait_frames) + limit_t'(BUSY_MARGIN);
+    bounds.wait_bound = wait_cycles[LIMIT_W-1] ? '0 : bound_t'(wait_cycles);
+    return bounds;
+  endfunction
+
+  function automatic limits_t limits_of(bounds_t bounds);
+    limits_t limits;
+    limits.limit = bounds.deadline - limit_t'(bounds.event_bound);
+    limits.limit_next = bounds.deadline - limit_t'(bounds.event_bound) + limit_t'(1);
+    limits.limit_take = bounds.deadline - 2 * limit_t'(bounds.event_bound);
+    limits.limit_take_next = bounds.deadline - 2 * limit_t'(bounds.event_bound) + limit_t'(1);
+    limits.wait_event = bounds.wait_bound + bounds.event_bound;
+    limits.wait_bound = bounds.wait_bound;
+    limits.event_bound = bounds.event_bound;
+    limits.idle_busy = bounds.deadline < limit_t'(bounds.event_bound);
+    limits.idle_take_busy = bounds.deadline < 2 * limit_t'(bounds.event_bound);
+    limits.wait_busy = limit_t'(bounds.wait_bound) + 2 * limit_t'(bounds.event_bound) > bounds.deadline;
+    return limits;
+  endfunction
+
+  // Bounds of the reset settings, so that an accept in the first cycle after reset is counted
+  localparam window_t RESET_WINDOW = window_of(
+      WINDOW_W'(RESET_BEFORE),
+      WINDOW_W'(RESET_AFTER),
+      WORD_LIMIT_W'(RESET_WORD_LIMIT),
+      ALIGN_W'(RESET_ALIGN_DELAY),
+      LATENCY_W'(RESET_LATENCY)
+  );
+  localparam bounds_t RESET_BOUNDS = bounds_of(RESET_WINDOW);
+  localparam limits_t RESET_LIMITS = limits_of(RESET_BOUNDS);
+
+  // Run settings, staged with the readout fields
+  cfg_run_t                     staged_run_r;
+  logic     [      ALIGN_W-1:0] align_delay_r;
+  logic     [    LATENCY_W-1:0] latency_r;
+
+  // Bounds of the settings in force, three cycles after a switch
+  window_t                      window_r;
+  bounds_t                      bounds_r;
+  limits_t                      limits_r;
+
+  // Drain bound
+  bound_t                       drain_r;
+  bound_t                       drain_nxt;
+  bound_t                       drain_held;
+  bound_t                       drain_less;
+  bound_t                       drain_event;
+  bound_t                       drain_less_event;
+  logic                         drain_full;
+  logic     [OUTSTANDING_W-1:0] outstanding_r;
+  logic     [OUTSTANDING_W-1:0] outstanding_left;
+  logic                         trailer_sent;
+  logic                         stall;
+  logic                         drained;
+  logic                         window_busy_r;
+  logic                         window_busy_nxt;
+  logic                         busy_held;
+  logic                         busy_taken;
+
+  // Stage the run settings with the readout fields
+  always_ff @(posedge i_clk) begin
+    if (i_cfg_capture) begin
+      staged_run_r <= i_cfg_run;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_delay_r <= ALIGN_W'(RESET_ALIGN_DELAY);
+      latency_r <= LATENCY_W'(RESET_LATENCY);
+    end else if (i_cfg_switch) begin
+      align_delay_r <= staged_run_r.align_delay;
+      latency_r <= staged_run_r.latency;
+    end
+  end
+
+  // Work out the bounds in three steps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= RESET_WINDOW;
+      bounds_r <= RESET_BOUNDS;
+      limits_r <= RESET_LIMITS;
+    end else begin
+      window_r <= window_of(i_before, i_after, i_word_limit, align_delay_r, latency_r);
+      bounds_r <= bounds_of(window_r);
+      limits_r <= limits_of(bounds_r);
+    end
+  end
+
+  // Follow the events still to send
+  assign trailer_sent = i_axis_tvalid && i_axis_tready && i_axis_tlast;
+  assign stall = i_axis_tvalid && !i_axis_tready;
+  assign outstanding_left = outstanding_r - OUTSTANDING_W'(trailer_sent);
+  assign drained = outstanding_left == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_left + OUTSTANDING_W'(i_take);
+    end
+  end
+
+  // Count the drain bound down, and add an event at each accept. Every comparison is made with a
+  // limit worked out ahead, so that the accept and the stream drive only the muxes below.
+  assign drain_less = (drain_r == '0) ? '0 : drain_r - 1'b1;
+  assign drain_full = drain_r[BOUND_W-1];
+  assign drain_event = (drain_r >= limits_r.wait_bound) ? drain_r + limits_r.event_bound :
+      limits_r.wait_event;
+  assign drain_less_event = (drain_r > limits_r.wait_bound) ?
+      drain_r - 1'b1 + limits_r.event_bound : limits_r.wait_event;
+
+  always_comb begin
+    if (drained) begin
+      drain_held = '0;
+      busy_held  = limits_r.idle_busy;
+      busy_taken = limits_r.idle_take_busy || limits_r.wait_busy;
+    end else if (stall) begin
+      drain_held = drain_r;
+      busy_held  = limit_t'(drain_r) > limits_r.limit;
+      busy_taken = limit_t'(drain_r) > limits_r.limit_take || limits_r.wait_busy;
+    end else begin
+      drain_held = drain_less;
+      busy_held = (drain_r == '0) ? limits_r.idle_busy : limit_t'(drain_r) > limits_r.limit_next;
+      busy_taken = ((drain_r == '0) ? limits_r.idle_take_busy :
+          limit_t'(drain_r) > limits_r.limit_take_next) || limits_r.wait_busy;
+    end
+
+    drain_nxt = drain_held;
+    window_busy_nxt = busy_held;
+    if (i_take) begin
+      window_busy_nxt = busy_taken;
+      if (drained) begin
+        drain_nxt = limits_r.wait_event;
+      end else if (drain_full) begin
+        // Hold a bound that has reached its top bit, far above any deadline, so it never wraps
+        drain_nxt = drain_r;
+      end else if (stall) begin
+        drain_nxt = drain_event;
+      end else begin
+        drain_nxt = drain_less_event;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+      window_busy_r <= 1'b0;
+    end else begin
+      drain_r <= drain_nxt;
+      window_busy_r <= window_busy_nxt && BUSY_WINDOW_TERM;
+    end
+  end
+
+  assign o_busy = i_queue_busy || window_busy_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
+
+  // Bounds settle a few cycles after a switch
+  logic [3:0] settle_count_r;
+  logic       settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg_switch) begin
+      settle_count_r <= '0;
+    end else if (!settled) begin
+      settle_count_r <= settle_count_r + 1'b1;
+    end
+  end
+
+  assign settled = settle_count_r == 4'hf;
+
+  a_inputs_known :
+  assert property (!$isunknown({i_take, i_axis_tvalid, i_axis_tready, i_cfg_switch}));
+
+  a_outstanding_range :
+  assert property (!(trailer_sent && outstanding_r == '0) && int'(outstanding_r) <= L1A_DEPTH + 8);
+
+  // Registered decision matches the bound it stands for
+  int drain_need;
+
+  assign drain_need = int'(drain_r) + int'(bounds_r.event_bound);
+
+  a_busy_matches_bound :
+  assert property (settled |-> window_busy_r ==
+      (BUSY_WINDOW_TERM && (drain_need > int'(bounds_r.deadline))));
+
+  // Accepts that the guarantee covers
+  frame_t arrival_lag;
+  frame_t window_first;
+  frame_t first_written_r;
+  logic   first_written_seen_r;
+  frame_t written_lag;
+  logic   take_legal;
+  logic   take_covered;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_written_seen_r <= 1'b0;
+    end else if (i_written_valid && !first_written_seen_r) begin
+      first_written_seen_r <= 1'b1;
+      first_written_r <= i_written_frame;
+    end
+  end
+
+  assign arrival_lag = i_frame - i_take_frame;
+  assign window_first = i_take_frame - FRAME_W'(i_before);
+  assign written_lag = window_first - first_written_r;
+  assign take_legal = (int'(arrival_lag) >= int'(latency_r)) &&
+      (int'(arrival_lag) <= int'(latency_r) + L1A_LATE_FRAMES);
+  assign take_covered = BUSY_WINDOW_TERM && take_legal && settled && !i_cfg_pending &&
+      first_written_seen_r && !written_lag[FRAME_W-1];
+
+  // The computed finish of a covered accept taken while busy is low is no later than the
+  // rewrite of its first window frame
+  int finish_cycles;
+  int rewrite_cycles;
+
+  assign finish_cycles = ((int'(drain_held) > int'(bounds_r.wait_bound)) ? int'(drain_held) :
+      int'(bounds_r.wait_bound)) + int'(bounds_r.event_bound);
+  assign rewrite_cycles = int'(bounds_r.deadline) +
+      2 * (int'(latency_r) + L1A_LATE_FRAMES - int'(arrival_lag));
+
+  a_busy_premise :
+  assert property (i_take && !o_busy && take_covered |-> finish_cycles <= rewrite_cycles);
+
+  // The drain bound outlasts every event it counts, unless an accept it does not cover came in
+  logic uncovered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncovered_r <= 1'b0;
+    end else if (drained) begin
+      uncovered_r <= i_cfg_pending || i_cfg_switch || (i_take && !take_covered);
+    end else if (i_cfg_pending || i_cfg_switch || (i_take && !take_covered)) begin
+      uncovered_r <= 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (BUSY_WINDOW_TERM && !uncovered_r && outstanding_r != '0 |-> drain_r != '0);
+
+  // A covered accept taken while busy is low is sent whole while the stream flows
+  localparam int TRACK_DEPTH = 64;
+  localparam int TRACK_W = $clog2(TRACK_DEPTH);
+
+  logic [TRACK_DEPTH-1:0] track_covered_r;
+  logic [TRACK_DEPTH-1:0][31:0] track_epoch_r;
+  logic [TRACK_W-1:0] track_in_r;
+  logic [TRACK_W-1:0] track_out_r;
+  logic [31:0] epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_in_r  <= '0;
+      track_out_r <= '0;
+      epoch_r     <= '0;
+    end else begin
+      if (stall || i_cfg_pending || i_cfg_switch) begin
+        epoch_r <= epoch_r + 1'b1;
+      end
+      if (i_take) begin
+        track_covered_r[track_in_r] <= !o_busy && take_covered;
+        track_epoch_r[track_in_r] <= epoch_r;
+        track_in_r <= track_in_r + 1'b1;
+      end
+      if (trailer_sent) begin
+        track_out_r <= track_out_r + 1'b1;
+      end
+    end
+  end
+
+  a_covered_complete :
+  assert property (trailer_sent && track_covered_r[track_out_r] &&
+      (track_epoch_r[track_out_r] == epoch_r) |-> !i_axis_lost);
+
+  c_window_busy :
+  cover property (window_busy_r && !i_queue_busy);
+
+  c_window_busy_falls :
+  cover property (window_busy_r ##1 !window_busy_r);
+`endif
+
+endmodule

@@ -152,6 +152,18 @@ module tb_tct_readout;
   longint first_word_cycle = 0;
   logic [64:0] stall_word = '0;
 
+  // Busy reference, one cycle behind so that the drop of each accept is known
+  localparam int LATE_FRAMES = 512;
+  localparam int BUSY_MARGIN_CYCLES = 16;
+  longint drain_bound = 0;
+  int outstanding = 0;
+  logic window_busy = 1'b0;
+  int window_busy_cycles = 0;
+  logic previous_reset = 1'b1;
+  logic previous_accept = 1'b0;
+  logic previous_stall = 1'b0;
+  logic previous_trailer = 1'b0;
+
   always #1 clk = ~clk;
 
   tct_readout u_dut (
@@ -201,6 +213,51 @@ module tb_tct_readout;
       .o_drop_event       (drop_event),
       .o_trunc_event      (trunc_event)
   );
+
+  // Bounds of the busy window term at the tb's settings
+  function automatic int event_bound();
+    int frames;
+    int words;
+    frames = before_frames + after_frames + 1;
+    words  = (FRAME_WORDS_FULL * frames < word_limit) ? FRAME_WORDS_FULL * frames : word_limit;
+    return words + frames + MASK_WORDS + 18;
+  endfunction
+
+  function automatic int busy_deadline();
+    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - LATENCY - LATE_FRAMES - before_frames) -
+        BUSY_MARGIN_CYCLES;
+  endfunction
+
+  function automatic int busy_wait();
+    int cycles;
+    cycles = 2 * (after_frames + WORD_READY_FRAMES + ALIGN - LATENCY) + BUSY_MARGIN_CYCLES;
+    return (cycles > 0) ? cycles : 0;
+  endfunction
+
+  // Apply the previous cycle to the drain bound and work out this cycle's window term
+  function automatic void busy_reference();
+    if (previous_reset) begin
+      drain_bound = 0;
+      outstanding = 0;
+    end else begin
+      outstanding -= int'(previous_trailer);
+      if (outstanding == 0) begin
+        drain_bound = 0;
+      end else if (!previous_stall && drain_bound > 0) begin
+        drain_bound--;
+      end
+      if (previous_accept && !drop_event) begin
+        outstanding++;
+        drain_bound = ((drain_bound > busy_wait()) ? drain_bound : busy_wait()) + event_bound();
+      end
+    end
+    window_busy = !previous_reset && (drain_bound + event_bound() > busy_deadline());
+    window_busy_cycles += int'(window_busy);
+    previous_reset   = !rst_n;
+    previous_accept  = l1a_valid;
+    previous_stall   = axis_tvalid && !axis_tready;
+    previous_trailer = axis_tvalid && axis_tready && axis_tlast;
+  endfunction
 
   // Count one check
   function automatic void check(logic ok, string what);
@@ -589,6 +646,7 @@ module tb_tct_readout;
     axis_tready = $urandom_range(99, 0) < ready_percent;
 
     @(posedge clk);
+    busy_reference();
     if (!rst_n) begin
       reset_count++;
       if (reset_count > 1) begin
@@ -623,7 +681,14 @@ module tb_tct_readout;
           stream.delete();
         end
       end
-      if (accepts.size() <= L1A_DEPTH - 6) check(!busy, "o_busy with the queue below its level");
+      if (accepts.size() <= L1A_DEPTH - 6) begin
+        check(busy == window_busy, $sformatf(
+              "o_busy %0d with the queue below its level, window term %0d, drain bound %0d",
+              busy,
+              window_busy,
+              drain_bound
+              ));
+      end
       if (drop_event) drop_events++;
       if (trunc_event) trunc_events++;
     end
@@ -700,6 +765,8 @@ module tb_tct_readout;
     cfg.readout.before_frames = WINDOW_W'(before_value);
     cfg.readout.after_frames = WINDOW_W'(after_value);
     cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
+    cfg.run.latency = LATENCY_W'(LATENCY);
+    cfg.run.align_delay = ALIGN_W'(ALIGN);
     commit_request = 1'b1;
     while (commit_request) step();
     while (commit_pending) step();
@@ -736,8 +803,8 @@ module tb_tct_readout;
   endtask
 
   task automatic report(string section);
-    $display("%s: %0d passed, %0d failed so far, %0d events, %0d with DATA_LOST", section, passed,
-             failed, events_seen, lost_events);
+    $display("%s: %0d passed, %0d failed so far, %0d events, %0d with DATA_LOST, %0d busy cycles",
+             section, passed, failed, events_seen, lost_events, window_busy_cycles);
   endtask
 
   // Random accepts, with windows across the frame-number wrap
@@ -787,7 +854,8 @@ module tb_tct_readout;
         drop_since_event = 1'b1;
       end
       run_cycles(3);
-      check(busy == (k >= L1A_DEPTH - 4), $sformatf("o_busy %0d with %0d accepts queued", busy, k));
+      check(busy == (k >= L1A_DEPTH - 4 || window_busy), $sformatf(
+            "o_busy %0d with %0d accepts queued, window term %0d", busy, k, window_busy));
     end
     drain(20000);
     read_counters();

@@ -294,28 +294,36 @@ module tct_readout_busy
   // Accepts that the guarantee covers
   frame_t arrival_lag;
   frame_t window_first;
-  frame_t first_written_r;
-  logic   first_written_seen_r;
+  frame_t written_from_r;
+  frame_t last_written_r;
+  logic   written_seen_r;
+  frame_t written_step;
   frame_t written_lag;
   logic   take_legal;
   logic   take_covered;
 
+  // Follow the run of frames written since reset or since the last frames a realignment skipped
+  assign written_step = i_written_frame - last_written_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_written_seen_r <= 1'b0;
-    end else if (i_written_valid && !first_written_seen_r) begin
-      first_written_seen_r <= 1'b1;
-      first_written_r <= i_written_frame;
+      written_seen_r <= 1'b0;
+    end else if (i_written_valid) begin
+      written_seen_r <= 1'b1;
+      last_written_r <= i_written_frame;
+      if (!written_seen_r || written_step > FRAME_W'(1)) begin
+        written_from_r <= i_written_frame;
+      end
     end
   end
 
   assign arrival_lag = i_frame - i_take_frame;
   assign window_first = i_take_frame - FRAME_W'(i_before);
-  assign written_lag = window_first - first_written_r;
+  assign written_lag = window_first - written_from_r;
   assign take_legal = (int'(arrival_lag) >= int'(latency_r)) &&
       (int'(arrival_lag) <= int'(latency_r) + L1A_LATE_FRAMES);
   assign take_covered = BUSY_WINDOW_TERM && take_legal && settled && !i_cfg_pending &&
-      first_written_seen_r && !written_lag[FRAME_W-1];
+      written_seen_r && !written_lag[FRAME_W-1];
 
   // The computed finish of a covered accept taken while busy is low is no later than the
   // rewrite of its first window frame

@@ -159,6 +159,9 @@ module tb_tct_readout;
   int outstanding = 0;
   logic window_busy = 1'b0;
   int window_busy_cycles = 0;
+  logic timing_rewrite = 1'b0;
+  int rewrite_margin = 0;
+  int closest_rewrite = 0;
   logic previous_reset = 1'b1;
   logic previous_accept = 1'b0;
   logic previous_stall = 1'b0;
@@ -677,6 +680,11 @@ module tb_tct_readout;
         if (stream.size() == 0) first_word_cycle = cycle;
         stream.push_back(axis_tdata);
         if (axis_tlast) begin
+          if (timing_rewrite && accepts.size() > 0) begin
+            rewrite_margin = 2 * (int'(frame_t'(accepts[0].frame - frame_t'(before_frames) +
+                INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - counter)));
+            if (rewrite_margin < closest_rewrite) closest_rewrite = rewrite_margin;
+          end
           check_event(stream);
           stream.delete();
         end
@@ -977,6 +985,43 @@ module tb_tct_readout;
   endtask
 
   // Reset in mid-event, an accept in the first cycle after it, stale ring data never sent
+  // Accepts for the oldest frame allowed and random later ones, each sent as soon as o_busy is low,
+  // at full load with the stream flowing. Every event must be complete.
+  task automatic test_busy_obeyed();
+    int taken;
+    int busy_cycles;
+    int lag;
+    ready_percent = 100;
+    commit(2, 2, 4095);
+    heavy = 1'b1;
+    run_frames(LATENCY + LATE_FRAMES + 40);
+    taken = 0;
+    busy_cycles = 0;
+    closest_rewrite = 2 * INDEX_FRAMES * 2;
+    timing_rewrite = 1'b1;
+    while (taken < 60) begin
+      while (busy) begin
+        step();
+        busy_cycles++;
+      end
+
+      // Stay one frame inside the limit, because the counter can step before the accept cycle
+      lag = (taken % 2 == 0) ? LATENCY + LATE_FRAMES - 1 :
+          $urandom_range(LATENCY + LATE_FRAMES - 1, LATENCY + 1);
+      accept_now(frame_t'(counter - lag), EXACT);
+      taken++;
+    end
+    drain(40000);
+    timing_rewrite = 1'b0;
+    heavy = 1'b0;
+    $display(
+        "busy obeyed: %0d accepts, %0d cycles waited on o_busy, closest trailer %0d cycles before its first rewrite",
+        taken, busy_cycles, closest_rewrite);
+    check(busy_cycles > 0, "busy obeyed: o_busy never rose");
+    read_counters();
+    report("busy obeyed");
+  endtask
+
   task automatic test_reset();
     frame_t start;
     ready_percent = 30;
@@ -1012,6 +1057,7 @@ module tb_tct_readout;
     test_expired_fast();
     test_row_overwrite();
     test_long_stall();
+    test_busy_obeyed();
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);

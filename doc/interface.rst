@@ -1486,8 +1486,9 @@ two cycles later per frame, which covers that wait.
 
 The rule takes ``BEFORE``, ``AFTER``, ``WORD_LIMIT``, ``LATENCY`` and
 ``ALIGN_DELAY`` from the commit that the readout switches to at the write of
-frame ``C``. A test may rely on ``o_busy`` following the rule to the cycle, except
-in the four cycles after such a switch.
+frame ``C``, and an accept adds the ``E`` in force when it is taken. A test may
+rely on ``o_busy`` following the rule to the cycle, except in the eight cycles
+after the write of frame ``C``. Accepts in reset are ignored and are not taken.
 
 Busy guarantee
 ~~~~~~~~~~~~~~

@@ -17,7 +17,6 @@ module tct_readout_busy
     input logic i_axis_tvalid,
     input logic i_axis_tready,
     input logic i_axis_tlast,
-    input logic i_axis_lost,
 
     // Active window and run settings
     input logic     [    WINDOW_W-1:0] i_before,
@@ -28,8 +27,9 @@ module tct_readout_busy
     input logic                        i_cfg_switch,
 
     // verilator lint_off UNUSEDSIGNAL
-    // Only the assertions read the counter, the writer and the commit state.
+    // Only the assertions read the counter, the lost flag, the writer and the commit state.
     input frame_t i_frame,
+    input logic   i_axis_lost,
     input logic   i_written_valid,
     input frame_t i_written_frame,
     input logic   i_cfg_pending
@@ -39,7 +39,7 @@ module tct_readout_busy
   localparam int BOUND_W = 18;
   localparam int LIMIT_W = BOUND_W + 2;
   localparam int OUTSTANDING_W = L1A_COUNT_W + 2;
-  localparam int WINDOW_WORDS_W = $clog2(FRAME_WORDS * (MAX_WINDOW * 2 + 1) + 1);
+  localparam int WINDOW_WORDS_W = WORD_LIMIT_W + 1;
   localparam int FRAMES_W = FRAME_W + 2;
 
   typedef logic [BOUND_W-1:0] bound_t;
@@ -291,108 +291,114 @@ module tct_readout_busy
   assert property (settled |-> window_busy_r ==
       (BUSY_WINDOW_TERM && (drain_need > int'(bounds_r.deadline))));
 
-  // Accepts that the guarantee covers
-  frame_t arrival_lag;
-  frame_t window_first;
-  frame_t written_from_r;
-  frame_t last_written_r;
-  logic   written_seen_r;
-  frame_t written_step;
-  frame_t written_lag;
-  logic   take_legal;
-  logic   take_covered;
+  // Checks of the window term, which the formal build leaves out
+  if (BUSY_WINDOW_TERM) begin : g_window_checks
+    // Accepts that the guarantee covers
+    frame_t arrival_lag;
+    frame_t window_first;
+    frame_t written_from_r;
+    frame_t last_written_r;
+    logic   written_seen_r;
+    frame_t written_step;
+    frame_t written_lag;
+    logic   take_legal;
+    logic   take_covered;
 
-  // Follow the run of frames written since reset or since the last frames a realignment skipped
-  assign written_step = i_written_frame - last_written_r;
+    // Follow the run of frames written since reset or since the last frames a realignment skipped
+    assign written_step = i_written_frame - last_written_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_seen_r <= 1'b0;
-    end else if (i_written_valid) begin
-      written_seen_r <= 1'b1;
-      last_written_r <= i_written_frame;
-      if (!written_seen_r || written_step > FRAME_W'(1)) begin
-        written_from_r <= i_written_frame;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        written_seen_r <= 1'b0;
+      end else if (i_written_valid) begin
+        written_seen_r <= 1'b1;
+        last_written_r <= i_written_frame;
+        if (!written_seen_r || written_step > FRAME_W'(1)) begin
+          written_from_r <= i_written_frame;
+        end
       end
     end
-  end
 
-  assign arrival_lag = i_frame - i_take_frame;
-  assign window_first = i_take_frame - FRAME_W'(i_before);
-  assign written_lag = window_first - written_from_r;
-  assign take_legal = (int'(arrival_lag) >= int'(latency_r)) &&
-      (int'(arrival_lag) <= int'(latency_r) + L1A_LATE_FRAMES);
-  assign take_covered = BUSY_WINDOW_TERM && take_legal && settled && !i_cfg_pending &&
-      written_seen_r && !written_lag[FRAME_W-1];
+    assign arrival_lag = i_frame - i_take_frame;
+    assign window_first = i_take_frame - FRAME_W'(i_before);
+    assign written_lag = window_first - written_from_r;
+    assign take_legal = (int'(arrival_lag) >= int'(latency_r)) &&
+        (int'(arrival_lag) <= int'(latency_r) + L1A_LATE_FRAMES);
+    assign take_covered = take_legal && settled && !i_cfg_pending &&
+        written_seen_r && !written_lag[FRAME_W-1];
 
-  // The computed finish of a covered accept taken while busy is low is no later than the
-  // rewrite of its first window frame
-  int finish_cycles;
-  int rewrite_cycles;
+    // Finish of an accept taken now, and the rewrite of its first window frame
+    int finish_cycles;
+    int rewrite_cycles;
 
-  assign finish_cycles = ((int'(drain_held) > int'(bounds_r.wait_bound)) ? int'(drain_held) :
-      int'(bounds_r.wait_bound)) + int'(bounds_r.event_bound);
-  assign rewrite_cycles = int'(bounds_r.deadline) +
-      2 * (int'(latency_r) + L1A_LATE_FRAMES - int'(arrival_lag));
+    assign finish_cycles = ((int'(drain_held) > int'(bounds_r.wait_bound)) ? int'(drain_held) :
+        int'(bounds_r.wait_bound)) + int'(bounds_r.event_bound);
+    assign rewrite_cycles = int'(bounds_r.deadline) +
+        2 * (int'(latency_r) + L1A_LATE_FRAMES - int'(arrival_lag));
 
-  a_busy_premise :
-  assert property (i_take && !o_busy && take_covered |-> finish_cycles <= rewrite_cycles);
+    // Events taken outside the guarantee since the queue last drained
+    logic uncovered_r;
 
-  // The drain bound outlasts every event it counts, unless an accept it does not cover came in
-  logic uncovered_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      uncovered_r <= 1'b0;
-    end else if (drained) begin
-      uncovered_r <= i_cfg_pending || i_cfg_switch || (i_take && !take_covered);
-    end else if (i_cfg_pending || i_cfg_switch || (i_take && !take_covered)) begin
-      uncovered_r <= 1'b1;
-    end
-  end
-
-  a_drain_bound :
-  assert property (BUSY_WINDOW_TERM && !uncovered_r && outstanding_r != '0 |-> drain_r != '0);
-
-  // A covered accept taken while busy is low is sent whole while the stream flows
-  localparam int TRACK_DEPTH = 64;
-  localparam int TRACK_W = $clog2(TRACK_DEPTH);
-
-  logic [TRACK_DEPTH-1:0] track_covered_r;
-  logic [TRACK_DEPTH-1:0][31:0] track_epoch_r;
-  logic [TRACK_W-1:0] track_in_r;
-  logic [TRACK_W-1:0] track_out_r;
-  logic [31:0] epoch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      track_in_r  <= '0;
-      track_out_r <= '0;
-      epoch_r     <= '0;
-    end else begin
-      if (stall || i_cfg_pending || i_cfg_switch) begin
-        epoch_r <= epoch_r + 1'b1;
-      end
-      if (i_take) begin
-        track_covered_r[track_in_r] <= !o_busy && take_covered;
-        track_epoch_r[track_in_r] <= epoch_r;
-        track_in_r <= track_in_r + 1'b1;
-      end
-      if (trailer_sent) begin
-        track_out_r <= track_out_r + 1'b1;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        uncovered_r <= 1'b0;
+      end else if (drained) begin
+        uncovered_r <= i_cfg_pending || i_cfg_switch || (i_take && !take_covered);
+      end else if (i_cfg_pending || i_cfg_switch || (i_take && !take_covered)) begin
+        uncovered_r <= 1'b1;
       end
     end
-  end
 
-  a_covered_complete :
-  assert property (trailer_sent && track_covered_r[track_out_r] &&
+    // Follow each accepted event to its trailer
+    localparam int TRACK_DEPTH = 64;
+    localparam int TRACK_W = $clog2(TRACK_DEPTH);
+
+    logic [TRACK_DEPTH-1:0] track_covered_r;
+    logic [TRACK_DEPTH-1:0][31:0] track_epoch_r;
+    logic [TRACK_W-1:0] track_in_r;
+    logic [TRACK_W-1:0] track_out_r;
+    logic [31:0] epoch_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        track_in_r  <= '0;
+        track_out_r <= '0;
+        epoch_r     <= '0;
+      end else begin
+        if (stall || i_cfg_pending || i_cfg_switch) begin
+          epoch_r <= epoch_r + 1'b1;
+        end
+        if (i_take) begin
+          track_covered_r[track_in_r] <= !o_busy && take_covered;
+          track_epoch_r[track_in_r] <= epoch_r;
+          track_in_r <= track_in_r + 1'b1;
+        end
+        if (trailer_sent) begin
+          track_out_r <= track_out_r + 1'b1;
+        end
+      end
+    end
+
+    // The computed finish of a covered accept taken while busy is low is no later than the
+    // rewrite of its first window frame
+    a_busy_premise :
+    assert property (i_take && !o_busy && take_covered |-> finish_cycles <= rewrite_cycles);
+
+    // The drain bound outlasts every event it counts, unless an accept it does not cover came in
+    a_drain_bound :
+    assert property (!uncovered_r && outstanding_r != '0 |-> drain_r != '0);
+
+    // A covered accept taken while busy is low is sent whole while the stream flows
+    a_covered_complete :
+    assert property (trailer_sent && track_covered_r[track_out_r] &&
       (track_epoch_r[track_out_r] == epoch_r) |-> !i_axis_lost);
 
-  c_window_busy :
-  cover property (window_busy_r && !i_queue_busy);
+    c_window_busy :
+    cover property (window_busy_r && !i_queue_busy);
 
-  c_window_busy_falls :
-  cover property (window_busy_r ##1 !window_busy_r);
+    c_window_busy_falls :
+    cover property (window_busy_r ##1 !window_busy_r);
+  end
 `endif
 
 endmodule

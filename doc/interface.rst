@@ -1459,8 +1459,7 @@ it turns out to hold, and the quantities are:
    * - ``BUSY_MARGIN``
      - 16
 
-``W`` is the largest number of words in one frame (38 in the large build, 32 in
-the small build). ``E`` bounds the cycles from the moment an event can start to
+``W`` is the full-load frame size given under "Full load". ``E`` bounds the cycles from the moment an event can start to
 the cycle its trailer leaves, header, mask words, trailer and the reader's own
 gaps included. ``D`` is the time from the arrival of an accept for the oldest
 frame still allowed, ``F = X - LATENCY - 512`` in counter frame ``X``, to the

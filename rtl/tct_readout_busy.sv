@@ -8,10 +8,9 @@ module tct_readout_busy
     input logic i_rst_n,
 
     // Accepts
-    input  logic   i_take,
-    input  frame_t i_take_frame,
-    input  logic   i_queue_busy,
-    output logic   o_busy,
+    input  logic i_take,
+    input  logic i_queue_busy,
+    output logic o_busy,
 
     // Event stream
     input logic i_axis_tvalid,
@@ -27,8 +26,9 @@ module tct_readout_busy
     input logic                        i_cfg_switch,
 
     // verilator lint_off UNUSEDSIGNAL
-    // Only the assertions read the counter, the lost flag, the writer and the commit state.
+    // Only the assertions read the frames, the lost flag, the writer and the commit state.
     input frame_t i_frame,
+    input frame_t i_take_frame,
     input logic   i_axis_lost,
     input logic   i_written_valid,
     input frame_t i_written_frame,

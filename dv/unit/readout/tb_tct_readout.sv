@@ -991,6 +991,7 @@ module tb_tct_readout;
     int taken;
     int busy_cycles;
     int lag;
+    longint first_cycle;
     ready_percent = 100;
     commit(2, 2, 4095);
     heavy = 1'b1;
@@ -1008,9 +1009,14 @@ module tb_tct_readout;
       // Stay one frame inside the limit, because the counter can step before the accept cycle
       lag = (taken % 2 == 0) ? LATENCY + LATE_FRAMES - 1 :
           $urandom_range(LATENCY + LATE_FRAMES - 1, LATENCY + 1);
+      if (taken == 30) first_cycle = cycle;
       accept_now(frame_t'(counter - lag), EXACT);
       taken++;
     end
+
+    // Measure the rate once the queue has filled
+    $display("busy obeyed: one accept per %0d cycles over the last 30 accepts",
+             (cycle - first_cycle) / (taken - 31));
     drain(40000);
     timing_rewrite = 1'b0;
     heavy = 1'b0;

@@ -1518,10 +1518,10 @@ When ``E > D``, not even a lone accept for the oldest frame is complete, and
 up to 63 frames passes at ``LATENCY`` 287 or less, and at ``LATENCY`` 1,024 the
 largest symmetric window that passes is ``BEFORE = AFTER = 12``.
 
-With ``o_busy`` obeyed at full load, you can take one accept per ``E`` cycles on
-average. At a five-frame window that is one accept per 117 frames (94 in the
-small build), against the one per 107 frames (83) that the stream sustains,
-because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
+With ``o_busy`` obeyed at full load, you can take at least one accept per ``E``
+cycles on average. At a five-frame window that is one accept per 117 frames (94
+in the small build), against the one per 107 frames (83) that the stream
+sustains, because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
 ``ALIGN_DELAY`` 8 with a five-frame window, ``D - E`` is 846 cycles, so an
 accept is taken while three full-load events and most of a fourth are still to
 be sent.

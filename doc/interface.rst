@@ -1470,8 +1470,8 @@ reader's pipeline.
 
 ``Q`` is 0 after reset and is updated at the end of every cycle in two steps:
 
-1. When every accepted event has sent its trailer, in this cycle or earlier,
-   ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
+1. When every event accepted in earlier cycles has sent its trailer by the end
+   of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
    cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and it never falls
    below 0.
 2. When an accept was taken in the cycle, ``Q`` becomes ``max(Q, R) + E``. A

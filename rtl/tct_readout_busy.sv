@@ -86,8 +86,8 @@ module tct_readout_busy
     window.words = (words < WINDOW_WORDS_W'(word_limit)) ? words : WINDOW_WORDS_W'(word_limit);
     window.deadline_frames = frames_t'(INDEX_FRAMES + WORD_READY_FRAMES - L1A_LATE_FRAMES) +
         frames_t'(align_delay) - frames_t'(latency) - frames_t'(before_frames);
-    window.wait_frames = frames_t'(WORD_READY_FRAMES) + frames_t'(after_frames) + frames_t'(align_delay) -
-        frames_t'(latency);
+    window.wait_frames = frames_t'(WORD_READY_FRAMES) + frames_t'(after_frames) +
+        frames_t'(align_delay) - frames_t'(latency);
     return window;
   endfunction
 
@@ -113,7 +113,8 @@ module tct_readout_busy
     limits.event_bound = bounds.event_bound;
     limits.idle_busy = bounds.deadline < limit_t'(bounds.event_bound);
     limits.idle_take_busy = bounds.deadline < 2 * limit_t'(bounds.event_bound);
-    limits.wait_busy = limit_t'(bounds.wait_bound) + 2 * limit_t'(bounds.event_bound) > bounds.deadline;
+    limits.wait_busy =
+        limit_t'(bounds.wait_bound) + 2 * limit_t'(bounds.event_bound) > bounds.deadline;
     return limits;
   endfunction
 

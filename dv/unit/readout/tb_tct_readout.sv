@@ -1020,9 +1020,8 @@ module tb_tct_readout;
     drain(40000);
     timing_rewrite = 1'b0;
     heavy = 1'b0;
-    $display(
-        "busy obeyed: %0d accepts, %0d cycles waited on o_busy, closest trailer %0d cycles before its first rewrite",
-        taken, busy_cycles, closest_rewrite);
+    $display("busy obeyed: %0d accepts, %0d cycles waited, least slack to a rewrite %0d cycles",
+             taken, busy_cycles, closest_rewrite);
     check(busy_cycles > 0, "busy obeyed: o_busy never rose");
     read_counters();
     report("busy obeyed");

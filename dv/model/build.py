@@ -96,6 +96,12 @@ class Build:
         return (self.num_xlinks + 2) // 3
 
     @property
+    def full_frame_words(self):
+        """Records of one frame at full load: every cluster with its position and polar records, every
+        singles record, every pair record, and the multiplicity and calibration records"""
+        return 3 * 2 * MAX_CLUSTERS + 2 * self.num_singles + self.num_pairs + 2
+
+    @property
     def busy_level(self):
         return 1 if self.name == "formal" else self.l1a_depth - 4
 

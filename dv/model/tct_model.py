@@ -61,6 +61,9 @@ class Stimulus:
     apb: list = field(default_factory=list)
     l1a: list = field(default_factory=list)
     window_rule: bool = False
+    accepts: str = "FILE"
+    accept_first: int = None
+    accept_last: int = None
 
 
 @dataclass
@@ -84,6 +87,7 @@ class Accept:
     words: list = None
     lossy: bool = False
     lost: bool = False
+    unavailable: bool = False
     keep: int = None
     absent: int = None
 
@@ -99,6 +103,7 @@ class Model:
         self.events = []
         self.apb_results = []
         self.final_counters = None
+        self.observed = None
         self.reset_state(0)
 
     def log(self, text):
@@ -618,14 +623,22 @@ class Model:
 
     def serve(self, cycle):
         fast = next((a for a in self.queue if a.fast_start is None), None)
-        if fast is not None and self.event_ready(fast, cycle) and cycle > max(self.fast_free, fast.arrival):
+        seen = self.observed_timing(self.event_number if fast is None or fast.number is None else fast.number)
+        if (fast is not None and self.event_ready(fast, cycle) and cycle > max(self.fast_free, fast.arrival)
+                and (seen is None or cycle >= seen[0])):
             if fast.words is None:
                 self.build_event(fast)
             fast.fast_start = cycle
-            fast.fast_end = cycle + len(fast.words) - 1
+            fast.fast_end = cycle + len(fast.words) - 1 if seen is None else seen[1]
             self.fast_free = fast.fast_end
         slow = next((a for a in self.queue if a.slow_start is None), None)
-        if (slow is not None and slow.fast_start is not None
+        seen = None if slow is None else self.observed_timing(slow.number)
+        if seen is not None and slow.fast_start is not None:
+            slow.slow_start = slow.fast_start
+            slow.slow_end = seen[1]
+            self.slow_free = slow.slow_end
+            self.finish_event(slow)
+        elif (slow is not None and slow.fast_start is not None
                 and cycle >= max(self.slow_free, slow.arrival, slow.fast_start) + SLOW_START):
             factor = -(-SLOW_WORD_PERCENT // max(100 - self.stim.backpressure, 1))
             slow.slow_start = cycle
@@ -633,6 +646,12 @@ class Model:
             self.slow_free = slow.slow_end
             self.finish_event(slow)
         self.queue = [a for a in self.queue if a.slow_end is None or a.slow_end >= cycle]
+
+    def observed_timing(self, number):
+        """(header, trailer) cycles of an event seen in a run, which replace the model's own bounds"""
+        if self.observed is None or number is None or number >= len(self.observed):
+            return None
+        return self.observed[number]
 
     # Served once the writer has written F + AFTER or a later frame, which a lowered ALIGN_DELAY can skip
     def event_ready(self, accept, cycle):
@@ -654,6 +673,7 @@ class Model:
             entry = self.ring_frames.get(f)
             if entry is None:
                 accept.lost = accept.lost or f >= self.sync_frame
+                accept.unavailable = accept.unavailable or f >= self.sync_frame
                 continue
             if not entry[3]:
                 accept.lossy = True
@@ -714,17 +734,21 @@ class Model:
             if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
                 accept.lossy = True
 
-    def window_rule(self, accept):
+    def window_rule(self, accept, header=None):
         """Records that must arrive and the first that must be lost, by the bound of "Full load"
 
         Frame f is rewritten when frame f + INDEX_FRAMES is written, 2 * INDEX_FRAMES cycles after f.
         Its last record leaves in the header cycle plus the records up to it, so frames are kept while
         that stays ahead of the rewrite and the first frame behind it by more than the margin is lost.
-        Prediction stops at a frame near the bound, because the reader then skips words.
+        Prediction stops at a frame near the bound, because the reader then skips words. A header cycle
+        seen in a run replaces the model's own estimate.
         """
         s = accept.settings
         read = 0
         keep = 0
+        accept.absent = None
+        late_header = accept.fast_start + HEADER_SLACK if header is None else header
+        early_header = accept.fast_start if header is None else header
         for f in range(accept.frame - s.before, accept.frame + s.after + 1):
             entry = self.ring_frames.get(f)
             if entry is None or not entry[3]:
@@ -734,10 +758,10 @@ class Model:
                 continue
             read += count
             rewrite = entry[2] + 2 * self.build.index_frames
-            if accept.fast_start + HEADER_SLACK + read + WINDOW_MARGIN <= rewrite:
+            if late_header + read + WINDOW_MARGIN <= rewrite:
                 keep += count
                 continue
-            if accept.fast_start + read > rewrite + WINDOW_MARGIN:
+            if early_header + read > rewrite + WINDOW_MARGIN:
                 accept.absent = keep + count - 1
                 accept.lossy = True
                 accept.lost = True
@@ -745,6 +769,17 @@ class Model:
                          f"its last record leaves {accept.fast_start + read - rewrite} cycles after the rewrite")
             break
         accept.keep = min(keep, s.word_limit)
+
+    def ready_cycle(self, accept):
+        """First cycle in which the event may start, once F + AFTER or a later frame is written"""
+        last = accept.frame + accept.settings.after
+        written = [self.ring_frames[f][2] for f in self.written_order if f >= last]
+        return min(written) + 1 if written else None
+
+    def switch_cycle(self, commit):
+        """Cycle in which the readout switches to a commit, at the write of its frame"""
+        entry = self.ring_frames.get(commit.frame)
+        return None if entry is None else entry[2]
 
     def check_events_done(self, cycles):
         for accept in self.queue + self.events:
@@ -946,6 +981,14 @@ def read_stimulus(folder):
         raise SystemExit(f"model: {folder}/params.txt has no CYCLES")
     stim = Stimulus(int(params["CYCLES"]), int(params.get("SEED", 1)), int(params.get("BACKPRESSURE", 0)))
     stim.window_rule = params.get("WINDOW_RULE", "0") == "1"
+    stim.accepts = params.get("ACCEPTS", "FILE")
+    if stim.accepts not in ("FILE", "RECORD", "BUSY"):
+        raise SystemExit(f"model: {folder}/params.txt gives ACCEPTS {stim.accepts}")
+    if stim.accepts == "BUSY":
+        if "ACCEPT_FIRST" not in params or "ACCEPT_LAST" not in params:
+            raise SystemExit(f"model: {folder}/params.txt gives ACCEPTS BUSY without ACCEPT_FIRST and ACCEPT_LAST")
+        stim.accept_first = int(params["ACCEPT_FIRST"])
+        stim.accept_last = int(params["ACCEPT_LAST"])
     stim.links = [(int(c), int(l), int(r, 16)) for c, l, r in read_lines(os.path.join(folder, "links.txt"))]
     stim.sync = [(int(c), int(f)) for c, f in read_lines(os.path.join(folder, "sync.txt"))]
     stim.resets = [(int(c), int(n)) for c, n in read_lines(os.path.join(folder, "reset.txt"))]
@@ -991,8 +1034,9 @@ def format_apb(transfers):
     return lines
 
 
-def run_model(build_name, stim, verbose=True):
+def run_model(build_name, stim, verbose=True, observed=None):
     model = Model(BUILDS[build_name], stim, verbose)
+    model.observed = observed
     model.run()
     return model
 

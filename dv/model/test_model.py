@@ -694,3 +694,89 @@ def test_reset_follows_pin():
     model, unlocked = reset_run([(109, 1234)])
     assert (model.sync_cycle, model.sync_frame) == (109, 1234)
     assert unlocked == [0, 0, 0, 0, 0, 1]
+
+
+# Readout bounds and the busy rule
+import readout  # noqa: E402
+from check_accepts import compare_event  # noqa: E402
+from types import SimpleNamespace  # noqa: E402
+
+
+def readout_settings(latency, align_delay, before, after, word_limit=4095):
+    return SimpleNamespace(latency=latency, align_delay=align_delay, before=before, after=after,
+                           word_limit=word_limit)
+
+
+def test_full_load_event_size_and_stream_rate():
+    large, small = BUILDS["large"], BUILDS["small"]
+    assert (large.full_frame_words, small.full_frame_words, BUILDS["formal"].full_frame_words) == (38, 32, 29)
+    assert (readout.event_words(large, 2, 2), readout.event_words(small, 2, 2)) == (213, 166)
+    assert (readout.frames_per_accept(large, 2, 2), readout.frames_per_accept(small, 2, 2)) == (107, 83)
+    assert readout.events_ahead_allowed(large, 1024, 8, 2, 2) == 9
+    assert not readout.lone_accept_complete(large, 1024, 8, 31, 31)
+
+
+def test_busy_figures():
+    large, small = BUILDS["large"], BUILDS["small"]
+    s = readout_settings(1024, 8, 2, 2)
+    assert readout.deadline(large, s) - readout.event_bound(large, s) == 846
+    assert (readout.event_bound(large, s) + 1) // 2 == 117 and (readout.event_bound(small, s) + 1) // 2 == 94
+
+    # Every window up to 63 frames at LATENCY 287 or less, and BEFORE = AFTER = 12 at 1,024
+    for latency in (16, 100, 287):
+        s = readout_settings(latency, 8, 31, 31)
+        assert readout.event_bound(large, s) <= readout.deadline(large, s)
+    s = readout_settings(288, 8, 31, 31)
+    assert readout.event_bound(large, s) > readout.deadline(large, s)
+    for side, passes in ((12, True), (13, False)):
+        s = readout_settings(1024, 8, side, side)
+        assert (readout.event_bound(large, s) <= readout.deadline(large, s)) == passes
+    assert readout.wait_bound(readout_settings(16, 88, 2, 2)) == 2 * (2 + 30 + 88 - 16) + 16
+    assert readout.wait_bound(readout_settings(1024, 8, 2, 2)) == 0
+    assert (readout.queue_level(large), readout.queue_level(BUILDS["formal"])) == (12, 1)
+
+
+def test_drain_bound_steps():
+    small = BUILDS["small"]
+    s = readout_settings(16, 88, 2, 2)
+    rule_e, rule_r = readout.event_bound(small, s), readout.wait_bound(s)
+    drain = readout.DrainBound()
+    assert drain.update(False, False, True, small, s) == rule_r + rule_e
+    assert drain.update(False, False, False, small, s) == rule_r + rule_e - 1
+    assert drain.update(False, True, False, small, s) == rule_r + rule_e - 1
+    assert drain.update(False, False, True, small, s) == rule_r + 2 * rule_e - 2
+    assert drain.update(True, False, False, small, s) == 0
+    assert drain.update(True, False, True, small, s) == rule_r + rule_e
+    drain.value = 1
+    drain.update(False, False, False, small, s)
+    drain.update(False, False, False, small, s)
+    assert drain.value == 0
+
+
+def test_window_term_at_deadline():
+    small = BUILDS["small"]
+    s = readout_settings(1024, 48, 2, 2)
+    room = readout.deadline(small, s) - readout.event_bound(small, s)
+    drain = readout.DrainBound()
+    drain.value = room
+    assert not drain.window_term(small, s)
+    drain.value = room + 1
+    assert drain.window_term(small, s)
+    assert not drain.window_term(BUILDS["formal"], s)
+
+
+def test_lossy_event_comparison():
+    small = BUILDS["small"]
+    records = [(0x0D3 << 55) | k for k in range(10)]
+    masks = [0x0D7 << 55 | (3 * w) << 48 for w in range(small.mask_words)]
+    header = 0x0D0 << 55
+    full = [header] + records + masks + [0x0D1 << 55 | len(records) + len(masks) + 2]
+    event = SimpleNamespace(words=full, lossy=True, keep=4, absent=8)
+    cut = [header] + records[:6] + masks + [0x0D1 << 55 | 1 << 53 | 6 + len(masks) + 2]
+    assert compare_event(small, event, cut) is None
+    assert compare_event(small, event, full) is not None
+    assert compare_event(small, event, [header] + records[:3] + masks + [cut[-1]]) is not None
+    unflagged = cut[:-1] + [cut[-1] & ~(1 << 53)]
+    assert compare_event(small, event, unflagged) is not None
+    wrong = cut[:3] + [records[9]] + cut[4:]
+    assert compare_event(small, event, wrong) is not None

@@ -81,18 +81,25 @@ module tb_top;
     void'($value$plusargs("margin=%d", margin));
     reader = new("params.txt");
     while (reader.next()) begin
+      accepts_e mode;
       if (!reader.expect_fields(2)) continue;
+      if (reader.fields[0] == "ACCEPTS") begin
+        if (!accepts_key_value(reader.fields[1], mode))
+          reader.reject("ACCEPTS is not FILE, RECORD or BUSY");
+        continue;
+      end
       if (!reader.dec_field(1, value)) continue;
       case (reader.fields[0])
         "CYCLES": begin
           run_cycles  = int'(value);
           have_cycles = 1'b1;
         end
-        "SEED":  seed = int'(value);
+        "SEED": seed = int'(value);
         "BACKPRESSURE": begin
           backpressure = int'(value);
           if (value < 0 || value > 100) reader.reject("BACKPRESSURE is not a percentage");
         end
+        "ACCEPT_FIRST", "ACCEPT_LAST", "WINDOW_RULE": ;
         default: $display("note: %s: key %s is not used", reader.where(), reader.fields[0]);
       endcase
     end
@@ -158,13 +165,16 @@ module tb_top;
       .o_frame(sync_frame)
   );
 
-  tct_tb_pulse_driver #(
-      .FILE_NAME("l1a.txt")
-  ) u_l1a (
-      .i_clk  (clk),
-      .i_cycle(cycle),
-      .o_valid(l1a_valid),
-      .o_frame(l1a_frame)
+  tct_tb_accept_driver u_l1a (
+      .i_clk       (clk),
+      .i_rst_n     (block_rst_n),
+      .i_cycle     (cycle),
+      .i_finish    (finish),
+      .i_busy      (busy),
+      .i_trig_valid(trig_valid),
+      .i_trig_frame(trig_frame),
+      .o_valid     (l1a_valid),
+      .o_frame     (l1a_frame)
   );
 
   // Register bus
@@ -203,6 +213,7 @@ module tb_top;
   tct_tb_stream_sink u_stream (
       .i_clk         (clk),
       .i_rst_n       (block_rst_n),
+      .i_cycle       (cycle),
       .i_ready_hold  (ready_hold),
       .i_seed        (seed),
       .i_backpressure(backpressure),

@@ -38,7 +38,9 @@ module tct_tb_apb_master
   } transfer_t;
 
   transfer_t transfers[$];
-  transfer_t counters [$];
+  transfer_t counters[$];
+  accepts_e mode;
+  int counter_handle = 0;
 
   // Load apb.txt
   function automatic void load_transfers();
@@ -93,7 +95,9 @@ module tct_tb_apb_master
       transfer.data = hex[APB_DATA_W-1:0];
       transfer.cycle = 0;
       transfer.write = 1'b0;
-      transfer.check_data = 1'b1;
+
+      // Recorded accepts change the event counters, which the check after the run compares
+      transfer.check_data = mode == ACCEPTS_FILE;
       transfer.error = 1'b0;
       transfer.strobe = 4'h0;
       transfer.source = reader.where();
@@ -165,6 +169,9 @@ module tct_tb_apb_master
     error = i_pslverr;
     @(negedge i_clk);
     idle();
+    if (kind == ITEM_COUNTER && counter_handle != 0) begin
+      $fdisplay(counter_handle, "%04h %08h", transfer.addr, rdata);
+    end
 
     // Check the outcome
     if (waited > WAIT_LIMIT) problem = $sformatf("no PREADY after %0d cycles", WAIT_LIMIT);
@@ -202,6 +209,11 @@ module tct_tb_apb_master
     o_pwdata = '0;
     o_pprot  = '0;
     idle();
+    mode = accepts_mode();
+    if (mode != ACCEPTS_FILE) begin
+      counter_handle = open_record("seen_counters.txt");
+      if (counter_handle != 0) $fdisplay(counter_handle, "# address value");
+    end
     load_transfers();
     load_counters();
     $display("apb: %0d transfers, %0d counters", transfers.size(), counters.size());
@@ -231,6 +243,7 @@ module tct_tb_apb_master
       run(counters[0], ITEM_COUNTER);
       void'(counters.pop_front());
     end
+    if (counter_handle != 0) $fclose(counter_handle);
     o_done = 1'b1;
   end
 

@@ -217,6 +217,60 @@ package tct_tb_pkg;
     endfunction
   endclass
 
+  // Source of the L1 accepts, from the key ACCEPTS of params.txt
+  typedef enum int {
+    ACCEPTS_FILE,
+    ACCEPTS_RECORD,
+    ACCEPTS_BUSY
+  } accepts_e;
+
+  function automatic bit accepts_key_value(string text, output accepts_e mode);
+    mode = ACCEPTS_FILE;
+    case (text)
+      "FILE":   mode = ACCEPTS_FILE;
+      "RECORD": mode = ACCEPTS_RECORD;
+      "BUSY":   mode = ACCEPTS_BUSY;
+      default:  return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // Look up one key of params.txt, quietly, because tb_top reports every malformed line
+  function automatic bit param_text(string key, output string text);
+    int handle;
+    string line;
+    string name;
+    string value;
+    text   = "";
+    handle = $fopen(input_path("params.txt"), "r");
+    if (handle == 0) return 1'b0;
+    while ($fgets(
+        line, handle
+    ) != 0) begin
+      if ($sscanf(line, "%s %s", name, value) == 2 && name == key) begin
+        text = value;
+        $fclose(handle);
+        return 1'b1;
+      end
+    end
+    $fclose(handle);
+    return 1'b0;
+  endfunction
+
+  function automatic accepts_e accepts_mode();
+    string text;
+    accepts_e mode;
+    if (!param_text("ACCEPTS", text) || !accepts_key_value(text, mode)) return ACCEPTS_FILE;
+    return mode;
+  endfunction
+
+  // Open a file that the testbench writes for the checks after the run
+  function automatic int open_record(string name);
+    int handle = $fopen(input_path(name), "w");
+    if (handle == 0) item_fail(ITEM_INPUT, $sformatf("cannot write %s", input_path(name)));
+    return handle;
+  endfunction
+
   // Timed pulse with a frame number, for sync.txt and l1a.txt
   typedef struct {
     int cycle;
@@ -675,7 +729,8 @@ package tct_tb_pkg;
       for (int i = 0; i < entry.keep; i++) begin
         if (i >= records.size() || records[i] !== expected_records[i]) begin
           item_fail(ITEM_EVENT, $sformatf(
-                    "%s: record %0d of %0d that must arrive is missing", label(entry), i, entry.keep));
+                    "%s: record %0d of %0d that must arrive is missing", label(entry), i, entry.keep
+                    ));
           return 1'b0;
         end
       end
@@ -694,7 +749,11 @@ package tct_tb_pkg;
         if (next_record == entry.absent) begin
           item_fail(ITEM_EVENT, $sformatf(
                     "%s: record %0d of the window arrived, the full-load bound has it lost",
-                    label(entry), entry.absent));
+                    label(
+                        entry
+                    ),
+                    entry.absent
+                    ));
           return 1'b0;
         end
         next_record++;

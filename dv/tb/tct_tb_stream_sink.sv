@@ -6,6 +6,7 @@ module tct_tb_stream_sink
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  int                  i_cycle,
     input  logic                i_ready_hold,
     input  int                  i_seed,
     input  int                  i_backpressure,
@@ -24,13 +25,24 @@ module tct_tb_stream_sink
   int stalls = 0;
   int stall_errors = 0;
   int words = 0;
+  accepts_e mode;
+  int stream_handle = 0;
+  int open_words = 0;
+  int recorded_events = 0;
 
   // Draw ready from the seeded generator every cycle
   initial begin
     o_tready = 1'b0;
     o_done = 1'b0;
     event_check = new();
-    event_check.load();
+    mode = accepts_mode();
+
+    // Record the stream for the check after the run, which alone checks the events of such runs
+    if (mode != ACCEPTS_FILE) begin
+      stream_handle = open_record("seen_stream.txt");
+      if (stream_handle != 0) $fdisplay(stream_handle, "# cycle word last");
+    end
+    if (mode == ACCEPTS_FILE) event_check.load();
     loaded = 1'b1;
     @(negedge i_clk);
     process::self().srandom(i_seed);
@@ -45,12 +57,22 @@ module tct_tb_stream_sink
   always @(posedge i_clk) begin
     if (i_rst_n !== 1'b1) begin
       event_check.reset();
+      open_words = 0;
     end else if (i_tvalid === 1'b1 && o_tready) begin
       words++;
-      event_check.sample(i_tdata, i_tlast);
+      if (stream_handle != 0) $fdisplay(stream_handle, "%0d %016h %b", i_cycle, i_tdata, i_tlast);
+      if (mode != ACCEPTS_FILE) begin
+        open_words++;
+        if (i_tlast === 1'b1) begin
+          recorded_events++;
+          open_words = 0;
+        end
+      end else begin
+        event_check.sample(i_tdata, i_tlast);
+      end
     end
     if (i_rst_n === 1'b1 && i_tvalid === 1'b1 && !o_tready) stalls++;
-    o_done <= loaded && event_check.done();
+    o_done <= loaded && (mode != ACCEPTS_FILE ? open_words == 0 : event_check.done());
   end
 
   // Hold the word while the sink stalls
@@ -71,7 +93,15 @@ module tct_tb_stream_sink
   end
 
   always @(posedge i_finish) begin
-    event_check.finish();
+    if (stream_handle != 0) $fclose(stream_handle);
+    if (mode != ACCEPTS_FILE) begin
+      if (open_words > 0) begin
+        item_fail(ITEM_EVENT, $sformatf("event of %0d words without its last word", open_words));
+      end
+      $display("stream: %0d events recorded for the check after the run", recorded_events);
+    end else begin
+      event_check.finish();
+    end
     if (stall_errors == 0) item_pass(ITEM_PORT);
     else begin
       item_fail(ITEM_PORT, $sformatf(

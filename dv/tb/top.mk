@@ -17,6 +17,18 @@ test-top: $(addprefix test-top-,$(TOP_TESTS))
 TOP_MODEL := $(wildcard dv/model/*.py)
 top_stimulus = $(call top_dir,$(1))/stimulus.done
 
+# Files the testbench writes when it records the accepts, removed before each run
+TOP_RECORDS := sent_l1a.txt seen_stream.txt busy_trace.txt seen_counters.txt check.log
+
+# Judge the check that follows a run with recorded accepts, $(call judge_check,NAME,LOG)
+judge_check = if grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(2) && grep -q '^check exit status 0$$' $(2); then \
+    echo "test $(1): recorded accepts checked"; \
+  elif echo " $(KNOWN_FAILURES) " | grep -q " $(1) "; then \
+    echo "test $(1): check after the run failed, listed in $(KNOWN_FAILURES_FILE)"; \
+  else \
+    echo "test $(1): no passing summary line from the check after the run"; exit 1; \
+  fi
+
 # Generate the stimulus and expected files once per scenario and model version. Coverage and the
 # mutant copies read the same folder.
 $(BUILD_DIR)/test/top-%/stimulus.done: dv/tests/cases/%.json $(TOP_MODEL)
@@ -39,9 +51,20 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(BUILD_DIR)/test/top-%/stimulu
 	test -n "$$seed" || { echo "test top-$*: params.txt gives no SEED"; exit 1; }; \
 	echo "test top-$*: simulating with seed $$seed"; \
 	cd $(call top_dir,$*) && \
+	rm -f $(TOP_RECORDS) && \
 	status=0; \
 	{ $(call sim_run,$(TOP_TB),sim.f,$$seed,$(TOP_DUT)) +dir=$(CURDIR)/$(call top_dir,$*) 2>&1 | tee sim.log || status=$$?; }; \
 	echo "simulator exit status $$status" | tee -a sim.log
+	@if grep -q '^ACCEPTS ' $(call top_dir,$*)/params.txt; then \
+	  echo "test top-$*: checking the recorded accepts and stream against the model"; \
+	  status=0; \
+	  $(PYTHON) dv/model/check_accepts.py --build $(call top_build,$*) --dir $(call top_dir,$*) \
+	    2>&1 | tee $(call top_dir,$*)/check.log || status=$$?; \
+	  echo "check exit status $$status" | tee -a $(call top_dir,$*)/check.log; \
+	fi
 	@$(call judge_run,top-$*,$(call top_dir,$*)/sim.log)
+	@if grep -q '^ACCEPTS ' $(call top_dir,$*)/params.txt; then \
+	  $(call judge_check,top-$*,$(call top_dir,$*)/check.log); \
+	fi
 
 .SECONDARY: $(foreach test,$(TOP_TESTS),$(call top_stimulus,$(test)))

@@ -20,7 +20,8 @@ from links import WRITE_DELAY  # noqa: E402
 import hist  # noqa: E402
 import position  # noqa: E402
 import regs  # noqa: E402
-from tct_model import Stimulus, Transfer, format_apb, run_model  # noqa: E402
+from readout import event_words  # noqa: E402
+from tct_model import SLOW_START, Stimulus, Transfer, format_apb, run_model  # noqa: E402
 
 APB_SPACING = 3
 SYNC_CYCLE = 40
@@ -37,6 +38,9 @@ LATE_RESUME = 20
 # Link counters that stay at 0 while a link keeps to the latency rules
 ERROR_COUNTERS = {"LATE": LATE, "MISSING": MISSING, "DUPLICATE": DUPLICATE, "INCOMPLETE": INCOMPLETE,
                   "PROTOCOL": PROTOCOL, "OVERFLOW": OVERFLOW, "FLUSHED": FLUSHED}
+
+# Aux amplitude of the LED pulse in frames at full load
+LED_AMPLITUDE = 1000
 
 # Records one link may carry, per frame and over a run of frames
 LINK_FRAME_LIMIT = 10
@@ -108,6 +112,8 @@ class Generator:
         self.renumbered = []
         self.frame_checks = []
         self.counter_checks = []
+        self.accept_mode = "RECORD" if self.case.get("record_accepts") else "FILE"
+        self.accept_range = None
 
     def log(self, text):
         print(f"gen: {text}", flush=True)
@@ -740,6 +746,10 @@ class Generator:
                 self.directed_full_load(item, frame)
             elif kind == "accept_pair":
                 self.directed_accept_pair(item, frame)
+            elif kind == "accept_burst":
+                self.directed_accept_burst(item, frame)
+            elif kind == "busy_accepts":
+                self.directed_busy_accepts(item, frame)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
             elif kind == "calib_ties":
@@ -856,6 +866,43 @@ class Generator:
                                 frame - before - 2)
         self.directed_accepts += [frame, second]
         self.log(f"accepts for frames {frame} and {second}, full load from frame {frame - before - 2}")
+
+    def full_load_windows(self, item, first, count):
+        """Full load with an LED pulse on aux line 0 in every frame, so that a calibration record can
+        fill the row when the case enables the LED source"""
+        self.directed_full_load({"per_half": item["per_half"], "frames": count}, first)
+        for f in range(first, first + count):
+            self.aux.setdefault(f, {}).setdefault(self.build.num_xlinks, {})[0] = LED_AMPLITUDE
+
+    def directed_accept_burst(self, item, frame):
+        """Accepts for consecutive frames at full load, each in the cycle after its trigger word leaves"""
+        before, after = self.case["ro_before"], self.case["ro_after"]
+        count = item["count"]
+        first = frame - before - 2
+        self.full_load_windows(item, first, count + before + after + 5)
+        latency = self.case["latency"]
+        for f in range(frame, frame + count):
+            self.l1a.append((self.cycle_of(f + latency, 1), f & 0xFFFF))
+        self.extra_tail += count * (2 * event_words(self.build, before, after) + SLOW_START) + 200
+        self.log(f"{count} accepts for frames {frame} to {frame + count - 1}, full load from frame {first}")
+
+    def directed_busy_accepts(self, item, frame):
+        """Frames that the testbench accepts whenever o_busy is low, with every window at full load"""
+        b = self.build
+        before, after = self.case["ro_before"], self.case["ro_after"]
+        last = frame + item["frames"] - 1
+        if self.case["l1a_every"] or self.accept_range is not None:
+            raise SystemExit("gen: busy-gated accepts take every accept of the case")
+        if last > 0xFFFF:
+            raise SystemExit("gen: busy-gated accept frames pass the 16-bit frame wrap")
+        first_load = frame - before - 2
+        self.full_load_windows(item, first_load, last + after + 3 - first_load)
+        self.accept_mode = "BUSY"
+        self.accept_range = (frame, last)
+
+        # Leave room for a full queue to drain at the slowest rate the model allows
+        self.extra_tail += b.l1a_depth * (2 * event_words(b, before, after) + SLOW_START) + 200
+        self.log(f"busy-gated accepts for frames {frame} to {last}, full load from frame {first_load}")
 
     def directed_reset(self, item, frame):
         """Reset in mid-traffic, then sync, program and commit again"""
@@ -1190,6 +1237,9 @@ class Generator:
     def stimulus(self):
         stim = Stimulus(self.cycles, self.case["seed"], self.case["backpressure"])
         stim.window_rule = self.case.get("window_rule", False)
+        stim.accepts = self.accept_mode
+        if self.accept_range is not None:
+            stim.accept_first, stim.accept_last = self.accept_range
         stim.links = self.link_words
         stim.sync = self.sync + [(self.sync_cycle, self.sync_frame & 0xFFFF)]
         stim.sync.sort()
@@ -1246,6 +1296,10 @@ def write_files(stim, folder):
         handle.write(f"CYCLES {stim.cycles}\nSEED {stim.seed}\nBACKPRESSURE {stim.backpressure}\n")
         if stim.window_rule:
             handle.write("WINDOW_RULE 1\n")
+        if stim.accepts != "FILE":
+            handle.write(f"ACCEPTS {stim.accepts}\n")
+        if stim.accepts == "BUSY":
+            handle.write(f"ACCEPT_FIRST {stim.accept_first}\nACCEPT_LAST {stim.accept_last}\n")
     with open(os.path.join(folder, "links.txt"), "w") as handle:
         for cycle, link, word in stim.links:
             handle.write(f"{cycle} {link} {word:08x}\n")

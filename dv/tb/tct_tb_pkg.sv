@@ -264,10 +264,11 @@ package tct_tb_pkg;
     return mode;
   endfunction
 
-  // Open a file that the testbench writes for the checks after the run
+  // Write records into the folder the simulator runs in, not +dir, because coverage runs read the
+  // same stimulus folder at the same time
   function automatic int open_record(string name);
-    int handle = $fopen(input_path(name), "w");
-    if (handle == 0) item_fail(ITEM_INPUT, $sformatf("cannot write %s", input_path(name)));
+    int handle = $fopen(name, "w");
+    if (handle == 0) item_fail(ITEM_INPUT, $sformatf("cannot write %s", name));
     return handle;
   endfunction
 

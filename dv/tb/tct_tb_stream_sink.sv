@@ -98,7 +98,6 @@ module tct_tb_stream_sink
       if (open_words > 0) begin
         item_fail(ITEM_EVENT, $sformatf("event of %0d words without its last word", open_words));
       end
-      $display("stream: %0d events recorded for the check after the run", recorded_events);
     end else begin
       event_check.finish();
     end
@@ -108,7 +107,7 @@ module tct_tb_stream_sink
                 "AXI4-Stream stability failed %0d times in %0d stalls", stall_errors, stalls));
     end
     $display("stream: %0d words in %0d events, %0d stalled cycles", words,
-             event_check.received_events, stalls);
+             mode == ACCEPTS_FILE ? event_check.received_events : recorded_events, stalls);
   end
 
 endmodule

@@ -45,7 +45,7 @@ def events_ahead_allowed(build, latency, align_delay, before, after):
 # Cycles the rule adds to the deadline and the wait bound, and the cycles after a readout switch in
 # which o_busy may still follow the old settings
 BUSY_MARGIN = 16
-SWITCH_CYCLES = 4
+SWITCH_CYCLES = 8
 
 # Waiting accepts at which the queue term asserts o_busy
 QUEUE_SPARE = 4

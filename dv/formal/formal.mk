@@ -23,12 +23,14 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 # Run one proof from its own folder, which its file paths are relative to. A file with tasks runs
 # them one after another, each in its own folder. The log decides, and every task must end in PASS, so an undecided,
 # failed or timed-out task fails the target, unless the proof is listed as a known failure.
+# Each task folder is removed first, because a task that never starts must not leave an old log behind.
 # TMPDIR is kept short because abc can hang on a long temporary path.
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@command -v sby > /dev/null || { echo "formal $*: sby is not installed"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
 	@echo "formal $*: $$(head -n 1 $(call formal_job,$*) | sed 's/^# *//')"
 	@echo "formal $*: limit $(call formal_timeout,$*) s$(if $(call formal_tasks,$*), for tasks $(call formal_tasks,$*))"
+	@rm -rf $(BUILD_DIR)/formal/$* $(foreach task,$(call formal_tasks,$*),$(BUILD_DIR)/formal/$*_$(task))
 	start=$$(date +%s); \
 	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(call formal_timeout,$*) \
 	  sby -f $(if $(call formal_tasks,$*),--sequential --prefix,-d) $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 \
@@ -45,8 +47,14 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	  judge "a task did not pass"; \
 	fi; \
 	for task in $(or $(call formal_tasks,$*),-); do \
-	  pattern='DONE (PASS, rc=0)'; \
-	  if [ "$$task" != - ]; then pattern="_$$task] $$pattern"; fi; \
-	  grep -qF "$$pattern" $$log || judge "task $$task did not pass"; \
+	  if [ "$$task" = - ]; then dir=$(BUILD_DIR)/formal/$*; else dir=$(BUILD_DIR)/formal/$*_$$task; fi; \
+	  test -f $$dir/logfile.txt || judge "task $$task left no log in $$dir"; \
+	  tail -n 1 $$dir/logfile.txt | grep -qF 'DONE (PASS, rc=0)' || judge "task $$task did not pass"; \
+	  if grep -q '^mode *cover' $$dir/config.sby; then \
+	    reached=$$(grep -c 'Reached cover statement' $$dir/logfile.txt || true); \
+	    ! grep -q 'unreached cover statement' $$dir/logfile.txt || judge "task $$task left a cover unreached"; \
+	    [ "$$reached" -gt 0 ] || judge "task $$task reached no cover"; \
+	    echo "formal $*: task $$task reached $$reached covers"; \
+	  fi; \
 	done; \
 	echo "formal $*: passed"

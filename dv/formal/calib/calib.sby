@@ -15,17 +15,27 @@
 # correctly rounded energy of (16*raw - ped*NSAMPLES)*gain for every input,
 # with nothing assumed beyond the widths of the ports. The proof written against
 # one full product was not decided within nine minutes. Run time about 18 s.
+#
+# The cover task (depth 10) reaches a negative difference, a negative high half
+# times a nonzero high gain byte, and at the checked energy a tie rounded down
+# to even, a tie rounded up to even, a plain round up and both clamps.
+
+[tasks]
+prove
+cover
 
 [options]
 timeout 300
-mode prove
+prove: mode prove
+cover: mode cover
 depth 10
 
 [engines]
 smtbmc boolector
 
 [script]
-read_slang tct_pkg.sv tct_calib.sv tct_calib_split.sv tct_calib_round_ref.sv tct_calib_check.sv --top tct_calib_check
+prove: read_slang tct_pkg.sv tct_calib.sv tct_calib_split.sv tct_calib_round_ref.sv tct_calib_check.sv --top tct_calib_check
+cover: read_slang tct_pkg.sv tct_calib.sv tct_calib_split.sv tct_calib_round_ref.sv tct_calib_check.sv tct_calib_cover.sv --top tct_calib_check
 prep -top tct_calib_check
 
 [files]
@@ -34,3 +44,4 @@ prep -top tct_calib_check
 tct_calib_split.sv
 tct_calib_round_ref.sv
 tct_calib_check.sv
+tct_calib_cover.sv

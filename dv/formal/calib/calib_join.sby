@@ -10,19 +10,29 @@
 # as inputs pinned by assumptions, which only name the constants. z3's
 # polynomial normalization decides identity 3, where bit-blasting solvers do
 # not. Run time about 2 s.
+#
+# The cover task (depth 1) reaches split operands with a negative high half and
+# a nonzero product of four nonzero parts under the pinned bases.
+
+[tasks]
+prove
+cover
 
 [options]
 timeout 120
-mode prove
+prove: mode prove
+cover: mode cover
 depth 1
 
 [engines]
 smtbmc z3
 
 [script]
-read_slang tct_calib_split.sv tct_calib_join_check.sv --top tct_calib_join_check
+prove: read_slang tct_calib_split.sv tct_calib_join_check.sv --top tct_calib_join_check
+cover: read_slang tct_calib_split.sv tct_calib_join_check.sv tct_calib_join_cover.sv --top tct_calib_join_check
 prep -top tct_calib_join_check
 
 [files]
 tct_calib_split.sv
 tct_calib_join_check.sv
+tct_calib_join_cover.sv

@@ -38,26 +38,38 @@
 # hold their frames. word takes that and proves the property with the invariants of
 # the finalize path, the ring, the read schedule and the latency hold. Every task also
 # proves the invariants of the timebase model, the pointer and the commit switch.
+#
+# The cover task (depth 84) reaches a word leaving on time, a late word, a delivery from each
+# source and the end of the commit for the sync frame. It checks only its last two steps, one in
+# each phase, because the first words leave from step 80 on and checking the steps before costs
+# minutes each.
 
 [tasks]
 window
 lemma
 word
+cover
 
 [options]
-mode prove
-depth 2
-timeout 300
+~cover: mode prove
+~cover: depth 2
+cover: mode cover
+cover: depth 84
+cover: skip 82
+~cover: timeout 300
+cover: timeout 600
 
 [engines]
 window: smtbmc yices
 lemma: smtbmc yices
 word: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 window: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_WINDOW tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
 lemma: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_LEMMA tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
 word: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_WORD tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv --top tct_trig_out_check
+cover: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_WORD tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_trig_ring.sv tct_trig_out.sv tct_trig_out_check.sv tct_ring_words.sv tct_trig_out_cover.sv --top tct_trig_out_check
 prep -top tct_trig_out_check
 memory_map
 opt -fast
@@ -72,3 +84,4 @@ opt_clean -purge
 ../../../rtl/tct_trig_out.sv
 tct_trig_out_check.sv
 tct_ring_words.sv
+tct_trig_out_cover.sv

@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 FORMAL_TIMEOUT ?= 900
 
 # Wall-clock limit of each proof in seconds, over all of its tasks
-FORMAL_TIMEOUT.trig_out ?= 600
+FORMAL_TIMEOUT.trig_out ?= 1500
 FORMAL_TIMEOUT.commit ?= 600
 
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))

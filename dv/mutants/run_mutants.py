@@ -192,6 +192,9 @@ OBSERVE = " ".join(str(path) for path in sorted((Path(__file__).resolve().parent
 # Registers that each proof leaves unmatched, one row a line: ID PATTERN...
 UNMATCHED_FILE = Path(__file__).resolve().parent / "unmatched.txt"
 
+# Rows that eqy cannot decide, which go straight to the miter
+MITER_FILE = Path(__file__).resolve().parent / "miter_rows.txt"
+
 
 def unmatched_patterns():
     table = {}
@@ -200,6 +203,15 @@ def unmatched_patterns():
         if fields:
             table[fields[0]] = [field for field in fields[1:] if field != "-"]
     return table
+
+
+def miter_rows():
+    rows = set()
+    for text in MITER_FILE.read_text().splitlines():
+        fields = text.partition("#")[0].split()
+        if fields:
+            rows.add(fields[0])
+    return rows
 
 
 def eqy_config(copy, scope, patterns):
@@ -272,6 +284,13 @@ def prove_miter(copy, scope, log):
 def prove(row, copy, scope):
     """Prove the row with eqy, and where eqy leaves it open, with a miter of the unit and ABC."""
     log = []
+    if row["id"] in miter_rows():
+        miter = prove_miter(copy, scope, log)
+        (copy / "mutant.log").write_text("".join(log))
+        if miter == "proved":
+            return f"proved equivalent by the miter and ABC (eqy skipped, listed in {MITER_FILE.name})"
+        return f"not proved (eqy skipped, miter: {miter})"
+
     patterns = unmatched_patterns().get(row["id"])
     if patterns is None:
         (copy / "mutant.log").write_text(f"row {row['id']} is missing from {UNMATCHED_FILE.name}\n")

@@ -25,10 +25,12 @@ module tct_readout_busy
     input logic                        i_cfg_capture,
     input logic                        i_cfg_switch,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the assertions read the frames, the lost flag, the writer and the commit state.
+    // Frame counter and the frame of the accept
     input frame_t i_frame,
     input frame_t i_take_frame,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the assertions read the lost flag, the writer and the commit state.
     input logic   i_axis_lost,
     input logic   i_written_valid,
     input frame_t i_written_frame,
@@ -54,11 +56,11 @@ module tct_readout_busy
     frames_t                    wait_frames;
   } window_t;
 
-  // Event bound, deadline and wait bound in cycles
+  // Event bound and deadline in cycles, and the wait offset in frames
   typedef struct packed {
-    bound_t event_bound;
-    limit_t deadline;
-    bound_t wait_bound;
+    bound_t  event_bound;
+    limit_t  deadline;
+    frames_t wait_frames;
   } bounds_t;
 
   // Limits that the drain bound is compared with
@@ -67,12 +69,10 @@ module tct_readout_busy
     limit_t limit_next;
     limit_t limit_take;
     limit_t limit_take_next;
-    bound_t wait_event;
-    bound_t wait_bound;
+    frames_t wait_frames;
     bound_t event_bound;
-    logic   idle_busy;
-    logic   idle_take_busy;
-    logic   wait_busy;
+    logic idle_busy;
+    logic idle_take_busy;
   } limits_t;
 
   function automatic window_t window_of(
@@ -87,18 +87,16 @@ module tct_readout_busy
     window.deadline_frames = frames_t'(INDEX_FRAMES + WORD_READY_FRAMES - L1A_LATE_FRAMES) +
         frames_t'(align_delay) - frames_t'(latency) - frames_t'(before_frames);
     window.wait_frames = frames_t'(WORD_READY_FRAMES) + frames_t'(after_frames) +
-        frames_t'(align_delay) - frames_t'(latency);
+        frames_t'(align_delay);
     return window;
   endfunction
 
   function automatic bounds_t bounds_of(window_t window);
     bounds_t bounds;
-    limit_t  wait_cycles;
     bounds.event_bound = bound_t'(window.words) + bound_t'(window.frames) +
         bound_t'(MASK_WORDS + 2 + BUSY_EVENT_GAPS);
     bounds.deadline = 2 * limit_t'(window.deadline_frames) - limit_t'(BUSY_MARGIN);
-    wait_cycles = 2 * limit_t'(window.wait_frames) + limit_t'(BUSY_MARGIN);
-    bounds.wait_bound = wait_cycles[LIMIT_W-1] ? '0 : bound_t'(wait_cycles);
+    bounds.wait_frames = window.wait_frames;
     return bounds;
   endfunction
 
@@ -108,13 +106,10 @@ module tct_readout_busy
     limits.limit_next = bounds.deadline - limit_t'(bounds.event_bound) + limit_t'(1);
     limits.limit_take = bounds.deadline - 2 * limit_t'(bounds.event_bound);
     limits.limit_take_next = bounds.deadline - 2 * limit_t'(bounds.event_bound) + limit_t'(1);
-    limits.wait_event = bounds.wait_bound + bounds.event_bound;
-    limits.wait_bound = bounds.wait_bound;
+    limits.wait_frames = bounds.wait_frames;
     limits.event_bound = bounds.event_bound;
     limits.idle_busy = bounds.deadline < limit_t'(bounds.event_bound);
     limits.idle_take_busy = bounds.deadline < 2 * limit_t'(bounds.event_bound);
-    limits.wait_busy =
-        limit_t'(bounds.wait_bound) + 2 * limit_t'(bounds.event_bound) > bounds.deadline;
     return limits;
   endfunction
 
@@ -156,6 +151,19 @@ module tct_readout_busy
   logic                         window_busy_nxt;
   logic                         busy_held;
   logic                         busy_taken;
+
+  // Wait bound of the accept taken now
+  frame_t                       take_lead;
+  limit_t                       take_wait_cycles;
+  bound_t                       take_wait;
+  bound_t                       take_event;
+  logic                         take_wait_busy;
+
+  // Hold after a switch
+  logic     [              1:0] switch_age_r;
+  logic                         settling;
+  logic                         hold_r;
+  logic                         hold_nxt;
 
   // Stage the run settings with the readout fields
   always_ff @(posedge i_clk) begin
@@ -201,29 +209,37 @@ module tct_readout_busy
     end
   end
 
-  // Count the drain bound down, and add an event at each accept. Every comparison is made with a
-  // limit worked out ahead, so that the accept and the stream drive only the muxes below.
+  // Work out the wait bound from the accept's own frame. The difference is taken modulo the
+  // frame counter, so a frame more than half the counter range ahead counts as behind.
+  assign take_lead = i_take_frame - i_frame;
+  assign take_wait_cycles = 2 * (limit_t'(signed'(take_lead)) + limit_t'(limits_r.wait_frames)) +
+      limit_t'(BUSY_MARGIN);
+  assign take_wait = take_wait_cycles[LIMIT_W-1] ? '0 : bound_t'(take_wait_cycles);
+  assign take_event = take_wait + limits_r.event_bound;
+  assign take_wait_busy = take_wait_cycles > limits_r.limit_take;
+
+  // Count the drain bound down, and add an event at each accept. The drain bound is compared with
+  // limits worked out ahead, so the stream drives only the muxes below.
   assign drain_less = (drain_r == '0) ? '0 : drain_r - 1'b1;
   assign drain_full = drain_r[BOUND_W-1];
-  assign drain_event = (drain_r >= limits_r.wait_bound) ? drain_r + limits_r.event_bound :
-      limits_r.wait_event;
-  assign drain_less_event = (drain_r > limits_r.wait_bound) ?
-      drain_r - 1'b1 + limits_r.event_bound : limits_r.wait_event;
+  assign drain_event = (drain_r >= take_wait) ? drain_r + limits_r.event_bound : take_event;
+  assign drain_less_event = (drain_r > take_wait) ? drain_r - 1'b1 + limits_r.event_bound :
+      take_event;
 
   always_comb begin
     if (drained) begin
       drain_held = '0;
       busy_held  = limits_r.idle_busy;
-      busy_taken = limits_r.idle_take_busy || limits_r.wait_busy;
+      busy_taken = limits_r.idle_take_busy || take_wait_busy;
     end else if (stall) begin
       drain_held = drain_r;
       busy_held  = limit_t'(drain_r) > limits_r.limit;
-      busy_taken = limit_t'(drain_r) > limits_r.limit_take || limits_r.wait_busy;
+      busy_taken = limit_t'(drain_r) > limits_r.limit_take || take_wait_busy;
     end else begin
       drain_held = drain_less;
       busy_held = (drain_r == '0) ? limits_r.idle_busy : limit_t'(drain_r) > limits_r.limit_next;
       busy_taken = ((drain_r == '0) ? limits_r.idle_take_busy :
-          limit_t'(drain_r) > limits_r.limit_take_next) || limits_r.wait_busy;
+          limit_t'(drain_r) > limits_r.limit_take_next) || take_wait_busy;
     end
 
     drain_nxt = drain_held;
@@ -231,7 +247,7 @@ module tct_readout_busy
     if (i_take) begin
       window_busy_nxt = busy_taken;
       if (drained) begin
-        drain_nxt = limits_r.wait_event;
+        drain_nxt = take_event;
       end else if (drain_full) begin
         // Hold a bound that has reached its top bit, far above any deadline, so it never wraps
         drain_nxt = drain_r;
@@ -243,13 +259,32 @@ module tct_readout_busy
     end
   end
 
+  // Hold busy from a switch until the bounds have settled and every event accepted up to then
+  // has left. Those events were counted with the old event bound but start with the new window.
+  assign settling = i_cfg_switch || switch_age_r != '0;
+  assign hold_nxt = settling || (hold_r && !(drained && !i_take));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_age_r <= '0;
+      hold_r <= 1'b0;
+    end else begin
+      if (i_cfg_switch) begin
+        switch_age_r <= 2'd3;
+      end else if (switch_age_r != '0) begin
+        switch_age_r <= switch_age_r - 1'b1;
+      end
+      hold_r <= hold_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r <= '0;
       window_busy_r <= 1'b0;
     end else begin
       drain_r <= drain_nxt;
-      window_busy_r <= window_busy_nxt && BUSY_WINDOW_TERM;
+      window_busy_r <= (window_busy_nxt || hold_nxt) && BUSY_WINDOW_TERM;
     end
   end
 
@@ -290,7 +325,7 @@ module tct_readout_busy
 
   a_busy_matches_bound :
   assert property (settled |-> window_busy_r ==
-      (BUSY_WINDOW_TERM && (drain_need > int'(bounds_r.deadline))));
+      (BUSY_WINDOW_TERM && (hold_r || drain_need > int'(bounds_r.deadline))));
 
   // Checks of the window term, which the formal build leaves out
   if (BUSY_WINDOW_TERM) begin : g_window_checks
@@ -332,8 +367,8 @@ module tct_readout_busy
     int finish_cycles;
     int rewrite_cycles;
 
-    assign finish_cycles = ((int'(drain_held) > int'(bounds_r.wait_bound)) ? int'(drain_held) :
-        int'(bounds_r.wait_bound)) + int'(bounds_r.event_bound);
+    assign finish_cycles = ((int'(drain_held) > int'(take_wait)) ? int'(drain_held) :
+        int'(take_wait)) + int'(bounds_r.event_bound);
     assign rewrite_cycles = int'(bounds_r.deadline) +
         2 * (int'(latency_r) + L1A_LATE_FRAMES - int'(arrival_lag));
 

@@ -57,6 +57,7 @@ module tb_tct_readout;
   typedef struct {
     frame_t       frame;
     accept_mode_e mode;
+    logic         switching;
   } accept_t;
 
   logic clk = 1'b0;
@@ -123,6 +124,7 @@ module tb_tct_readout;
   logic accept_request = 1'b0;
   frame_t accept_frame = '0;
   accept_mode_e accept_mode = EXACT;
+  logic accept_switching = 1'b0;
   logic snapshot_request = 1'b0;
   logic drop_since_event = 1'b0;
   int event_number = 0;
@@ -134,6 +136,19 @@ module tb_tct_readout;
   int before_frames = 2;
   int after_frames = 2;
   int word_limit = 4095;
+  int latency = LATENCY;
+
+  // Settings of the commit in flight, applied at the write of its frame C
+  int next_before = 2;
+  int next_after = 2;
+  int next_limit = 4095;
+  int next_latency = LATENCY;
+  logic switch_armed = 1'b0;
+  longint switch_cycle = -100;
+  int old_before = 2;
+  int old_after = 2;
+  int old_limit = 4095;
+  logic old_allowed = 1'b0;
   logic [APB_DATA_W-1:0] count_events = '0;
   logic [APB_DATA_W-1:0] count_drops = '0;
   logic [APB_DATA_W-1:0] count_trunc = '0;
@@ -166,6 +181,10 @@ module tb_tct_readout;
   logic previous_accept = 1'b0;
   logic previous_stall = 1'b0;
   logic previous_trailer = 1'b0;
+  frame_t previous_take_frame = '0;
+  frame_t previous_counter = '0;
+  logic previous_settling = 1'b0;
+  logic switch_hold = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -227,39 +246,52 @@ module tb_tct_readout;
   endfunction
 
   function automatic int busy_deadline();
-    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - LATENCY - LATE_FRAMES - before_frames) -
+    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - latency - LATE_FRAMES - before_frames) -
         BUSY_MARGIN_CYCLES;
   endfunction
 
-  function automatic int busy_wait();
+  // Wait bound of an accept for frame F in counter frame X, with F - X taken modulo 2^16
+  function automatic int busy_wait(frame_t frame, frame_t now);
     int cycles;
-    cycles = 2 * (after_frames + WORD_READY_FRAMES + ALIGN - LATENCY) + BUSY_MARGIN_CYCLES;
+    int lead;
+    lead   = int'($signed(frame_t'(frame - now)));
+    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + ALIGN) + BUSY_MARGIN_CYCLES;
     return (cycles > 0) ? cycles : 0;
   endfunction
 
   // Apply the previous cycle to the drain bound and work out this cycle's window term
   function automatic void busy_reference();
+    int   wait_cycles;
+    logic drained;
     if (previous_reset) begin
       drain_bound = 0;
       outstanding = 0;
+      switch_hold = 1'b0;
     end else begin
       outstanding -= int'(previous_trailer);
-      if (outstanding == 0) begin
+      drained = outstanding == 0;
+      if (drained) begin
         drain_bound = 0;
       end else if (!previous_stall && drain_bound > 0) begin
         drain_bound--;
       end
       if (previous_accept && !drop_event) begin
         outstanding++;
-        drain_bound = ((drain_bound > busy_wait()) ? drain_bound : busy_wait()) + event_bound();
+        wait_cycles = busy_wait(previous_take_frame, previous_counter);
+        drain_bound = ((drain_bound > wait_cycles) ? drain_bound : wait_cycles) + event_bound();
       end
+      switch_hold = previous_settling ||
+          (switch_hold && !(drained && !(previous_accept && !drop_event)));
     end
-    window_busy = !previous_reset && (drain_bound + event_bound() > busy_deadline());
+    window_busy = !previous_reset && (switch_hold || drain_bound + event_bound() > busy_deadline());
     window_busy_cycles += int'(window_busy);
-    previous_reset   = !rst_n;
-    previous_accept  = l1a_valid;
-    previous_stall   = axis_tvalid && !axis_tready;
+    previous_reset = !rst_n;
+    previous_accept = l1a_valid;
+    previous_stall = axis_tvalid && !axis_tready;
     previous_trailer = axis_tvalid && axis_tready && axis_tlast;
+    previous_take_frame = l1a_frame;
+    previous_counter = counter;
+    previous_settling = cycle >= switch_cycle && cycle <= switch_cycle + 3;
   endfunction
 
   // Count one check
@@ -387,29 +419,56 @@ module tb_tct_readout;
     if (written.exists(frame_t'(final_frame - 8000))) written.delete(frame_t'(final_frame - 8000));
     if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD))
       pending_clear_cycle = cycle + 1;
+
+    // Records of frame C are written eight cycles after the release of C + 30
+    if (switch_armed && frame == frame_t'(commit_frame + WORD_READY_FRAMES)) begin
+      switch_cycle = cycle + 8;
+      switch_armed = 1'b0;
+    end
   endfunction
 
-  // Expected event of the oldest accept
-  function automatic event_t expected_event();
-    event_t  wanted;
-    accept_t accept;
-    accept = accepts.pop_front();
+  // Expected event of an accept at the given settings
+  function automatic event_t expected_with(accept_t accept, int window_before, int window_after,
+                                           int limit);
+    event_t wanted;
     wanted.frame = accept.frame;
     wanted.mode = accept.mode;
     wanted.dropped = drop_since_event;
-    wanted.before_frames = before_frames;
-    wanted.after_frames = after_frames;
+    wanted.before_frames = window_before;
+    wanted.after_frames = window_after;
     wanted.truncated = 1'b0;
     wanted.records = {};
-    for (int k = -before_frames; k <= after_frames; k++) begin
+    for (int k = -window_before; k <= window_after; k++) begin
       frame_t frame;
       frame = frame_t'(accept.frame + k);
       if (!written.exists(frame)) continue;
       foreach (written[frame].words[i]) begin
-        if (wanted.records.size() < word_limit) wanted.records.push_back(written[frame].words[i]);
+        if (wanted.records.size() < limit) wanted.records.push_back(written[frame].words[i]);
         else wanted.truncated = 1'b1;
       end
     end
+    return wanted;
+  endfunction
+
+  // Expected event of the oldest accept. An accept taken before a switch may start under either
+  // commit, and once one starts under the new commit every later one must too.
+  function automatic event_t expected_event(record_t words[$]);
+    event_t  wanted;
+    event_t  older;
+    accept_t accept;
+    int      records;
+    accept = accepts.pop_front();
+    wanted = expected_with(accept, before_frames, after_frames, word_limit);
+    if (accept.switching && old_allowed) begin
+      older   = expected_with(accept, old_before, old_after, old_limit);
+      records = words.size() - 2 - MASK_WORDS;
+      if (words.size() > 0 && words[0][15:0] == {8'(old_before), 8'(old_after)} &&
+          (records == older.records.size() || accept.mode != EXACT && records < older.records.size()
+          && older.records.size() != wanted.records.size())) begin
+        return older;
+      end
+    end
+    old_allowed = 1'b0;
     return wanted;
   endfunction
 
@@ -422,12 +481,13 @@ module tb_tct_readout;
     link_masks_t masks;
     int position;
     logic lost;
+    logic truncated;
     int mask_start;
     if (accepts.size() == 0) begin
       check(1'b0, $sformatf("event of %0d words without an accept", words.size()));
       return;
     end
-    wanted = expected_event();
+    wanted = expected_event(words);
     events_seen++;
     last_event_cycle = cycle;
     count_events++;
@@ -518,13 +578,15 @@ module tb_tct_readout;
 
     // Trailer
     if (wanted.mode != EXACT) begin
-      check(trailer == trailer_word(1'b0, trailer[53], wanted.dropped, wanted.frame, words.size()),
-            $sformatf(
+      // A window cut by the word limit may also have lost records, so either flag may be set
+      truncated = wanted.mode == LOSSY && wanted.truncated && trailer[54];
+      check(trailer == trailer_word(
+            truncated, trailer[53], wanted.dropped, wanted.frame, words.size()), $sformatf(
             "event of frame %0d trailer %016h, expected %016h apart from DATA_LOST",
             wanted.frame,
             trailer,
             trailer_word(
-                1'b0, trailer[53], wanted.dropped, wanted.frame, words.size()
+                truncated, trailer[53], wanted.dropped, wanted.frame, words.size()
             )
             ));
     end else begin
@@ -554,6 +616,18 @@ module tb_tct_readout;
     @(negedge clk);
     cycle++;
 
+    // Apply a commit at its switch
+    if (cycle == switch_cycle) begin
+      old_before = before_frames;
+      old_after = after_frames;
+      old_limit = word_limit;
+      old_allowed = 1'b1;
+      before_frames = next_before;
+      after_frames = next_after;
+      word_limit = next_limit;
+      latency = next_latency;
+    end
+
     // Time base
     rel_valid = 1'b0;
     if (!rst_n) begin
@@ -580,6 +654,7 @@ module tb_tct_readout;
       commit_pending = 1'b1;
       commit_frame   = frame_t'(next_release + COMMIT_LEAD);
       commit_request = 1'b0;
+      switch_armed   = 1'b1;
     end
 
     // Monitor pulses
@@ -642,6 +717,7 @@ module tb_tct_readout;
       l1a_frame = accept_frame;
       accept.frame = accept_frame;
       accept.mode = accept_mode;
+      accept.switching = accept_switching;
       accept_request = 1'b0;
       if (rst_n) accepts.push_back(accept);
     end
@@ -689,7 +765,9 @@ module tb_tct_readout;
           stream.delete();
         end
       end
-      if (accepts.size() <= L1A_DEPTH - 6) begin
+      // The rule may lag a switch by up to eight cycles
+      if (accepts.size() <= L1A_DEPTH - 6 && (cycle < switch_cycle || cycle >= switch_cycle + 8))
+      begin
         check(busy == window_busy, $sformatf(
               "o_busy %0d with the queue below its level, window term %0d, drain bound %0d",
               busy,
@@ -728,6 +806,10 @@ module tb_tct_readout;
     before_frames = 2;
     after_frames = 2;
     word_limit = 4095;
+    latency = LATENCY;
+    switch_armed = 1'b0;
+    switch_cycle = -100;
+    old_allowed = 1'b0;
     count_events = '0;
     count_drops = '0;
     count_trunc = '0;
@@ -768,20 +850,35 @@ module tb_tct_readout;
           "%0d events still outstanding after %0d cycles", accepts.size(), limit_cycles));
   endtask
 
-  task automatic commit(int before_value, int after_value, int limit_value);
-    drain(20000);
+  // Start a commit and return once it is pending
+  task automatic request_commit(int before_value, int after_value, int limit_value,
+                                int latency_value);
     cfg.readout.before_frames = WINDOW_W'(before_value);
     cfg.readout.after_frames = WINDOW_W'(after_value);
     cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
-    cfg.run.latency = LATENCY_W'(LATENCY);
+    cfg.run.latency = LATENCY_W'(latency_value);
     cfg.run.align_delay = ALIGN_W'(ALIGN);
+    next_before = before_value;
+    next_after = after_value;
+    next_limit = limit_value;
+    next_latency = latency_value;
     commit_request = 1'b1;
     while (commit_request) step();
+  endtask
+
+  task automatic commit_run(int before_value, int after_value, int limit_value, int latency_value);
+    drain(20000);
+    request_commit(before_value, after_value, limit_value, latency_value);
     while (commit_pending) step();
     run_frames(40);
-    before_frames = before_value;
-    after_frames = after_value;
-    word_limit = limit_value;
+    check(
+        before_frames == before_value && after_frames == after_value &&
+          word_limit == limit_value && latency == latency_value,
+        "commit did not switch");
+  endtask
+
+  task automatic commit(int before_value, int after_value, int limit_value);
+    commit_run(before_value, after_value, limit_value, LATENCY);
   endtask
 
   // Snapshot between events, then read the readout counters
@@ -1027,6 +1124,72 @@ module tb_tct_readout;
     report("busy obeyed");
   endtask
 
+  // Fill the ring at full load with the given window at LATENCY 1,024
+  task automatic start_full_load(int before_value, int after_value, int limit_value);
+    ready_percent = 100;
+    heavy = 1'b1;
+    commit_run(before_value, after_value, limit_value, 1024);
+    run_frames(1024 + LATE_FRAMES + 40);
+  endtask
+
+  // Take an accept for the oldest frame allowed as soon as o_busy is low, and expect it whole
+  task automatic accept_oldest(string name);
+    int waited;
+    int lost_before;
+    // Let the last accept reach o_busy, which the tb samples before the clock edge updates it
+    step();
+    waited = 1;
+    while (busy) begin
+      step();
+      waited++;
+    end
+    lost_before = lost_events;
+    $display("%s: o_busy low after %0d cycles, accepting frame %0d", name, waited,
+             frame_t'(counter - (latency + LATE_FRAMES - 1)));
+    accept_now(frame_t'(counter - (latency + LATE_FRAMES - 1)), EXACT);
+    check(!busy, $sformatf("%s: o_busy high in the cycle of the oldest-frame accept", name));
+    drain(40000);
+    check(lost_events == lost_before, $sformatf("%s: the oldest-frame accept lost data", name));
+  endtask
+
+  // Four accepts for the oldest frame just ahead of a switch to a larger event bound. The events
+  // that start after the switch take the new bound, and the accept after them must be whole.
+  task automatic test_busy_switch(string name, int before_value, int limit_value, int new_before,
+                                  int new_limit);
+    start_full_load(before_value, before_value, limit_value);
+    $display("%s: window %0d+%0d limit %0d, switching to %0d+%0d limit %0d", name, before_value,
+             before_value, limit_value, new_before, new_before, new_limit);
+    request_commit(new_before, new_before, new_limit, 1024);
+    while (switch_armed) step();
+    while (cycle < switch_cycle - 4) step();
+
+    // Send the accepts in the four cycles before the switch
+    accept_switching = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      accept_now(frame_t'(counter - (latency + LATE_FRAMES - 1)), LOSSY);
+    end
+    accept_switching = 1'b0;
+    accept_oldest(name);
+
+    // Return to the usual settings
+    heavy = 1'b0;
+    commit(2, 2, 4095);
+    report(name);
+  endtask
+
+  // An accept for a frame 600 frames ahead, then one for the oldest frame
+  task automatic test_busy_early();
+    start_full_load(2, 2, 4095);
+    drain(20000);
+    accept_now(frame_t'(counter + 600), LOSSY);
+    step();
+    check(busy, "early accept: o_busy low in the cycle after an accept 600 frames ahead");
+    accept_oldest("early accept");
+    heavy = 1'b0;
+    commit(2, 2, 4095);
+    report("early accept");
+  endtask
+
   task automatic test_reset();
     frame_t start;
     ready_percent = 30;
@@ -1063,6 +1226,9 @@ module tb_tct_readout;
     test_row_overwrite();
     test_long_stall();
     test_busy_obeyed();
+    test_busy_switch("switch to a wider window", 2, 4095, 12, 4095);
+    test_busy_switch("switch to a higher word limit", 12, 100, 12, 4095);
+    test_busy_early();
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);

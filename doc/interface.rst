@@ -1392,8 +1392,9 @@ At full load every frame writes ``W`` words, 38 in the large build and 32 in the
 small build, and the stream sends at most one word per cycle. An event of a
 window of ``n = BEFORE + AFTER + 1`` frames then holds ``W * n + MASK_WORDS + 2``
 words, which is 213 words for five frames in the large build and 166 in the small
-build. The stream therefore sustains one accept per 107 frames (83 in the small
-build) at that window, and faster accepts wait in the queue.
+build. Every header is followed by four or five idle cycles, so the stream
+sustains one accept per about 109 frames (85 in the small build) at that window,
+and faster accepts wait in the queue.
 
 The writer rewrites one row every two cycles while the event takes ``W`` cycles
 per window frame, so a late event can lose the frames at the end of its window.
@@ -1417,7 +1418,7 @@ go either way.
 For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
 ``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even
 with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
-is complete when at most nine events are sent before it, the one in progress
+is complete when at most eight events are sent before it, the one in progress
 included. At ``LATENCY`` 128 every accept that enters the queue is complete at a
 window of five frames. ``o_busy`` keeps the supervisor from queueing an accept
 that would miss this bound.
@@ -1440,8 +1441,8 @@ the cycle before:
   at the settings in force.
 
 ``o_busy`` is low in reset and in the first cycle after it. The formal build has
-the queue term alone, because its index of eight frames is rewritten long before
-an accept may arrive.
+the queue term alone, because its deadline ``D`` below is negative at every
+setting.
 
 The window term compares a drain bound ``Q`` with a deadline ``D``. ``Q`` is an
 upper bound, in cycles, on the time until every event already accepted has sent
@@ -1458,8 +1459,8 @@ it turns out to hold, and the quantities are:
        ``n = BEFORE + AFTER + 1``
    * - Deadline ``D``
      - ``2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512 - BEFORE) - BUSY_MARGIN``
-   * - Wait bound ``R``
-     - ``max(0, 2 * (AFTER + 30 + ALIGN_DELAY - LATENCY) + BUSY_MARGIN)``
+   * - Wait bound ``R_F``
+     - ``max(0, 2 * (F + AFTER + 30 + ALIGN_DELAY - X) + BUSY_MARGIN)``
    * - ``BUSY_MARGIN``
      - 16
 
@@ -1467,8 +1468,10 @@ it turns out to hold, and the quantities are:
 the cycle its trailer leaves, header, mask words, trailer and the reader's own
 gaps included. ``D`` is the time from the arrival of an accept for the oldest
 frame still allowed, ``F = X - LATENCY - 512`` in counter frame ``X``, to the
-rewrite of its first window frame. ``R`` bounds the time an accept for the
-newest frame allowed waits for its window to be written. ``BUSY_MARGIN`` covers
+rewrite of its first window frame. ``R_F`` bounds the time an accept for frame
+``F`` that arrives in counter frame ``X`` waits for its window to be written.
+``F - X`` is taken as a signed 16-bit difference, so a frame more than 32,767
+frames ahead of the counter counts as behind it. ``BUSY_MARGIN`` covers
 the cycles between a row write and the reader's check, and the depth of the
 reader's pipeline.
 
@@ -1478,20 +1481,32 @@ reader's pipeline.
    of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
    cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and it never falls
    below 0.
-2. When an accept was taken in the cycle, ``Q`` becomes ``max(Q, R) + E``. A
-   dropped accept is not taken.
+2. When an accept for frame ``F`` was taken in the cycle, ``Q`` becomes
+   ``max(Q, R_F) + E``. A dropped accept is not taken.
 
-The window term is ``Q + E > D``, with ``Q`` as updated. The oldest frame is the
-worst case, because its records are all written, so it can start as soon as the
-events before it have been sent, and its window is the first to be rewritten.
-A newer frame can wait up to ``R`` for its records, and its window is rewritten
-two cycles later per frame, which covers that wait.
+The window term is ``Q + E > D``, with ``Q`` as updated, or the switch hold
+``H`` described below. The oldest frame is the worst case, because its records
+are all written, so it can start as soon as the events before it have been sent,
+and its window is the first to be rewritten. A newer frame can wait up to
+``R_F`` for its records, and its window is rewritten two cycles later per frame,
+which covers that wait. An accept for a frame ahead of the counter can wait
+longer, and ``R_F`` counts that wait for the accepts behind it.
 
 The rule takes ``BEFORE``, ``AFTER``, ``WORD_LIMIT``, ``LATENCY`` and
 ``ALIGN_DELAY`` from the commit that the readout switches to at the write of
-frame ``C``, and an accept adds the ``E`` in force when it is taken. A test may
-rely on ``o_busy`` following the rule to the cycle, except in the eight cycles
-after the write of frame ``C``. Accepts in reset are ignored and are not taken.
+frame ``C``, and an accept adds the ``E`` in force when it is taken. Events
+accepted before the switch were counted with the old ``E`` but can start with
+the new window, so the switch hold keeps ``o_busy`` asserted until they have
+left:
+
+- ``H`` is set at the end of the cycle in which the readout switches and at the
+  end of each of the three cycles after it.
+- In later cycles, ``H`` is cleared at the end of a cycle in which every event
+  accepted in earlier cycles has sent its trailer and no accept was taken.
+
+``H`` is clear after reset. A test may rely on ``o_busy`` following the rule to
+the cycle, except in the eight cycles after the write of frame ``C``. Accepts
+in reset are ignored and are not taken.
 
 Busy guarantee
 ~~~~~~~~~~~~~~
@@ -1508,8 +1523,8 @@ An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
 
 You can therefore stop accepts while ``o_busy`` is high and rely on every event
 of an accept taken while it is low. An accept sent earlier than counter frame
-``F + LATENCY`` may wait longer than ``R`` for its records and delay the events
-behind it, so it is not covered.
+``F + LATENCY`` is not covered itself, but its wait is counted in ``Q``, so it
+does not put the covered accepts behind it at risk.
 
 Backpressure delays every waiting event, and an event whose window is rewritten
 meanwhile is flagged with ``DATA_LOST``. ``Q`` does not fall in a stalled cycle,
@@ -1517,14 +1532,17 @@ so ``o_busy`` stays asserted for as long as the waiting events still need, and
 an accept taken after the stall while ``o_busy`` is low is covered again once
 ``i_axis_tready`` stays high.
 
-When ``E > D``, not even a lone accept for the oldest frame is complete, and
-``o_busy`` stays asserted. At ``ALIGN_DELAY`` 8 in the large build, every window
+When ``E > D``, ``o_busy`` stays asserted. Note that the rule is conservative
+there. It compares the trailer with the rewrite of the first window frame,
+whereas each later window frame is rewritten two cycles per frame later and the
+mask words and trailer need no ring, so a lone accept for the oldest frame can
+still be complete. At ``ALIGN_DELAY`` 8 in the large build, every window
 up to 63 frames passes at ``LATENCY`` 287 or less, and at ``LATENCY`` 1,024 the
 largest symmetric window that passes is ``BEFORE = AFTER = 12``.
 
 With ``o_busy`` obeyed at full load, you can take at least one accept per ``E``
 cycles on average. At a five-frame window that is one accept per 117 frames (94
-in the small build), against the one per 107 frames (83) that the stream
+in the small build), against the one per about 109 frames (85) that the stream
 sustains, because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
 ``ALIGN_DELAY`` 8 with a five-frame window, ``D - E`` is 846 cycles, so an
 accept is taken while three full-load events and most of a fourth are still to

@@ -8,8 +8,11 @@ A second reading of the same kind followed. Every fault below was fixed in the
 architecture or the specification before the affected RTL was written, except
 where the table says otherwise. Rows 15 to 19 come from a review of the same kind
 of the later change to the link buffer, the commit lead and the memory mapping.
-Rows 20 onward come from a review of the same kind of the change to the reset
-distribution, the position records and the pair arithmetic.
+Rows 20 to 28 come from a review of the same kind of the change to the reset
+distribution, the position records and the pair arithmetic. Rows 29 onward come
+from a review of the same kind of the registered memory ports and the ``o_busy``
+window term. That reader had the requirements, the architecture and the changed
+specification, and no RTL.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -205,11 +208,10 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        ``o_busy`` rises at 12 waiting accepts, yet at ``LATENCY`` 1,024 the window
        of an accept that finds nine waiting can already be overwritten.
      - Medium
-     - No RTL change. ``o_busy`` from the backlog in words would need a word
-       estimate per queue entry, which is too large a change for now. The
-       specification gives the sustained rate, the number of events that may
-       precede a complete one, and ``DATA_LOST`` beyond it. The README gives the
-       same figures.
+     - At first no RTL change, with the rate and the bound specified. Later
+       ``o_busy`` gained the window term of "Busy", a drain bound of the
+       accepted events against the rewrite of the oldest window an accept may
+       name (rows 29 to 31).
      - ``test-top-full_load_accepts`` and
        ``test-top-full_load_accepts_latency_max`` (accepts within the rate, every
        event complete), ``test-top-full_load_window_loss`` (the bound)
@@ -279,3 +281,59 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - Low
      - Row 12 gives both ring sizes, and the build table lists ``NUM_PAIRS``.
      - Not covered, as these are document figures.
+   * - 29
+     - A commit raises ``BEFORE`` and ``AFTER`` from 2 to 12 at ``LATENCY``
+       1,024 and ``ALIGN_DELAY`` 8 while four accepts wait. The drain bound
+       counted them at the old event bound (234 cycles each) but they are sent
+       at the new one (about 978), so ``o_busy`` falls while the queue still
+       holds about 2,200 cycles of words, and the next accept for the oldest
+       frame loses its whole window. Raising ``WORD_LIMIT`` does the same.
+     - High
+     - ``o_busy`` is held from a readout switch until every event accepted
+       before it has sent its trailer (the switch hold ``H`` of "Busy").
+     - ``test-readout`` (switch from 2 and 2 to 12 and 12, and ``WORD_LIMIT``
+       from 100 to 4,095, each followed by an accept for the oldest frame)
+   * - 30
+     - An accept names a frame 600 frames ahead of the counter. The wait bound
+       assumed an accept no newer than ``F + LATENCY``, so the drain bound grew by
+       one event while that event waits about 1,288 cycles for its window, and
+       an accept for the oldest frame taken behind it loses every frame.
+     - Medium
+     - The wait bound is worked out for each accept from its own frame,
+       ``R_F`` in "Busy", as a signed 16-bit difference.
+     - ``test-readout`` (an accept 600 frames ahead, then an accept for the
+       oldest frame)
+   * - 31
+     - At ``LATENCY`` 1,024, ``ALIGN_DELAY`` 8 and ``BEFORE = AFTER = 13`` the event
+       bound exceeds the deadline, so ``o_busy`` never falls, although a lone
+       accept for the oldest frame is complete with 99 cycles to spare. The rule
+       compares the trailer with the rewrite of the first window frame, while the
+       last record word only has to beat the rewrite of the last frame.
+     - Medium
+     - Not fixed. The specification states that the rule is conservative there,
+       and the README lists it among the known issues.
+     - Not covered
+   * - 32
+     - The trigger ring is read two frames ahead of the word's exit. At
+       ``LATENCY = ALIGN_DELAY + 31`` the read is requested one cycle before
+       the word of that frame is formed, so the slot still holds the word of
+       frame ``F - 1,024``.
+     - Medium
+     - No change. The ring checks the frame tag of the slot and takes a word
+       formed in the cycle of its data from the finalize register, so the word
+       leaves on time as specified.
+     - ``test-top-latency_edge_wrap`` (``ALIGN_DELAY`` 8, ``LATENCY`` 39, 1,150
+       frames so that every slot holds an older word), ``test-trig_out`` (one
+       step either side of ``ALIGN_DELAY + 31``)
+   * - 33
+     - "Full load" said that an event at ``LATENCY`` 1,024 and a five-frame
+       window is complete behind nine events, and that the stream sustains one
+       accept per 107 frames (83 in the small build). With the header seven
+       cycles after its accept and four or five idle cycles after each header,
+       nine events miss the bound by 15 cycles and the rate is about 109 (85).
+       The formal build's reason for having no window term was also wrong.
+     - Low
+     - The figures were recomputed. The formal build has no window term because
+       the deadline is negative at every setting.
+     - ``test-top-full_load_window_loss`` (the bound),
+       ``test-top-busy_full_load_latency_max`` (the accept rate)

@@ -1,168 +1,108 @@
-// Readout proof harness
+// Readout ring and reader proof harness
 
 module tct_readout_check
   import tct_pkg::*;
+  import tct_readout_pkg::*;
+  import tct_readout_check_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input frame_t                    i_sync_frame,
-    input logic                      i_release,
-    input logic                      i_cluster_valid,
-    input logic                      i_cluster_top,
-    input logic   [             4:0] i_cluster_age,
-    input logic   [MAX_CLUSTERS-1:0] i_cluster_rec_valid,
-    input logic                      i_single_valid,
-    input logic                      i_single_top,
-    input logic   [             4:0] i_single_age,
-    input logic   [ NUM_SINGLES-1:0] i_single_fire,
-    input logic                      i_l1a_valid,
-    input logic   [             5:0] i_l1a_age,
-    input logic                      i_axis_tready,
-    input frame_t                    i_watch_frame,
-    input logic                      i_watch_top,
-    input logic   [             2:0] i_watch_slot
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input frame_t                   i_sync_frame,
+    input logic                     i_release,
+    input logic                     i_sync_seen,
+    input logic                     i_present,
+    input logic   [FRAME_WORDS-1:0] i_word_valid,
+    input logic                     i_l1a_valid,
+    input logic   [            5:0] i_l1a_age,
+    input logic                     i_axis_tready,
+    input frame_t                   i_watch_frame,
+    input logic                     i_watch_top,
+    input logic   [            2:0] i_watch_slot
 );
 
-  localparam int KEY_W = FRAME_W + 5;
-  localparam int RECORD_AGE_MAX = WORD_READY_FRAMES - 2;
+  logic                                                started_r = 1'b0;
+  logic                                                phase_r;
+  frame_t                                              next_r;
+  logic                                                rel_valid;
+  logic                                                released_any_r;
+  frame_t                                              last_rel_r;
+  logic                                                requested_released_r;
+  logic                                                request_released;
+  frame_t                                              l1a_frame;
 
-  logic                       started_r = 1'b0;
-  logic                       phase_r;
-  frame_t                     sync_frame_r;
-  frame_t                     next_r;
-  logic                       rel_valid;
-  logic                       released_any_r;
-  frame_t                     last_rel_r;
-  frame_t                     cluster_frame;
-  frame_t                     single_frame;
-  frame_t                     l1a_frame;
-  frame_t                     cluster_lag;
-  frame_t                     single_lag;
-  logic                       cluster_seen_r;
-  frame_t                     cluster_last_r;
-  logic                       cluster_last_top_r;
-  logic                       single_seen_r;
-  frame_t                     single_last_r;
-  logic                       single_last_top_r;
-  frame_t                     cluster_step;
-  frame_t                     single_step;
-  record_t [MAX_CLUSTERS-1:0] cluster_rec;
-  record_t [MAX_CLUSTERS-1:0] position_rec;
-  record_t [ NUM_SINGLES-1:0] single_rec;
-  cfg_t                       cfg;
+  // Gather outputs
+  logic         [GATHER_LATENCY-1:0]                   request_valid_r;
+  frame_t       [GATHER_LATENCY-1:0]                   request_frame_r;
+  logic         [GATHER_LATENCY-1:0]                   request_released_r;
+  logic                                                gather_valid;
+  frame_t                                              gather_frame;
+  logic                                                gather_released;
+  record_t      [   FRAME_WORDS-1:0]                   gather_word;
+  logic         [               1:0][MAX_CLUSTERS-1:0] cluster_whole;
 
-  logic                       busy;
-  logic                       axis_tvalid;
-  logic    [            63:0] axis_tdata;
-  logic                       axis_tlast;
-  logic    [  APB_DATA_W-1:0] mon_rdata;
-  logic                       drop_event;
-  logic                       trunc_event;
+  // Writer to ring
+  logic                                                row_we;
+  logic         [  INDEX_ADDR_W-1:0]                   row;
+  logic         [    ROW_GROUPS-1:0]                   group_we;
+  group_t       [    ROW_GROUPS-1:0]                   row_wdata;
+  index_entry_t                                        index_wdata;
+  logic                                                step;
+  frame_t                                              step_frame;
+  logic                                                written_valid;
+  frame_t                                              written_frame;
+  logic         [  INDEX_FRAMES-1:0]                   row_written;
 
-  frame_t                     watch_frame_r;
-  logic                       watch_top_r;
-  logic    [             2:0] watch_slot_r;
-  logic                       watch_fed_r;
-  logic                       beat;
-  logic    [             8:0] word_type;
-  logic                       is_header;
-  logic                       is_record;
-  logic                       is_trailer;
-  frame_t                     record_frame;
-  logic    [       KEY_W-1:0] record_key;
-  logic                       in_event_r;
-  frame_t                     event_frame_r;
-  logic    [    WINDOW_W-1:0] before_r;
-  logic    [    WINDOW_W-1:0] after_r;
-  logic                       keyed_r;
-  logic    [       KEY_W-1:0] last_key_r;
-  logic    [             1:0] watch_count_r;
-  frame_t                     window_first;
-  frame_t                     window_offset;
-  frame_t                     watch_offset;
-  logic                       in_window;
-  logic                       watch_in_window;
-  logic                       is_watch;
-  frame_t                     key_step;
+  // Reader to ring
+  logic                                                group_re;
+  logic         [  INDEX_ADDR_W-1:0]                   group_row;
+  logic         [ GROUP_INDEX_W-1:0]                   group_index;
+  group_t                                              group_data;
+  logic                                                index_re;
+  logic         [  INDEX_ADDR_W-1:0]                   index_addr;
+  index_entry_t [               1:0]                   index_entry;
 
-  // Records carry their frame and place, so that each one can be told apart
-  function automatic record_t make_cluster(input frame_t frame, input logic top,
-                                           input logic [1:0] slot);
-    record_t word;
-    word = '0;
-    word[63:55] = TYPE_CLUSTER;
-    word[41] = !top;
-    word[33:32] = slot;
-    word[29:14] = frame;
-    return word;
-  endfunction
+  // Queue and reader
+  logic                                                drop;
+  logic                                                busy;
+  logic                                                head_valid;
+  logic                                                head_ready;
+  frame_t                                              head_frame;
+  logic                                                head_expired;
+  logic                                                pop;
+  logic                                                event_done;
+  logic                                                event_flagged;
+  logic                                                axis_tvalid;
+  logic         [              63:0]                   axis_tdata;
+  logic                                                axis_tlast;
 
-  function automatic record_t make_single(input frame_t frame, input logic top);
-    record_t word;
-    word = '0;
-    word[63:55] = TYPE_SINGLE;
-    word[51] = top;
-    word[15:0] = frame;
-    return word;
-  endfunction
-
-  // Order key: frame, then top clusters, bottom clusters and singles, top before bottom
-  function automatic logic [KEY_W-1:0] record_order(input record_t word);
-    if (word[63:55] == TYPE_CLUSTER) begin
-      return {word[29:14], 1'b0, word[41], 1'b0, word[33:32]};
-    end
-    return {word[15:0], 1'b1, 3'b000, !word[51]};
-  endfunction
-
-  tct_readout u_dut (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_phase            (phase_r),
-      .i_frame            (next_r),
-      .i_rel_valid        (rel_valid),
-      .i_rel_frame        (next_r),
-      .i_synced           (started_r),
-      .i_cluster_valid    (i_cluster_valid),
-      .i_cluster_frame    (cluster_frame),
-      .i_cluster_top      (i_cluster_top),
-      .i_cluster_rec_valid(i_cluster_rec_valid),
-      .i_cluster_rec      (cluster_rec),
-      .i_position_rec     (position_rec),
-      .i_polar_rec        ({MAX_CLUSTERS{TYPE_POLAR, 55'd0}}),
-      .i_single_valid     (i_single_valid),
-      .i_single_frame     (single_frame),
-      .i_single_top       (i_single_top),
-      .i_single_fire      (i_single_fire),
-      .i_single_rec       (single_rec),
-      .i_pair_valid       (1'b0),
-      .i_pair_frame       ('0),
-      .i_pair_fire        ('0),
-      .i_pair_rec         ('0),
-      .i_mc_valid         (1'b0),
-      .i_mc_frame         ('0),
-      .i_mult_fire        (1'b0),
-      .i_mult_rec         ('0),
-      .i_calib_fire       ('0),
-      .i_calib_rec        ('0),
-      .i_l1a_valid        (i_l1a_valid),
-      .i_l1a_frame        (l1a_frame),
-      .o_busy             (busy),
-      .o_axis_tvalid      (axis_tvalid),
-      .o_axis_tdata       (axis_tdata),
-      .o_axis_tlast       (axis_tlast),
-      .i_axis_tready      (i_axis_tready),
-      .i_cfg              (cfg),
-      .i_commit_pending   (1'b0),
-      .i_commit_frame     ('0),
-      .i_mon_snapshot     (1'b0),
-      .i_mon_clear        (1'b0),
-      .i_mon_addr         ('0),
-      .o_mon_rdata        (mon_rdata),
-      .o_drop_event       (drop_event),
-      .o_trunc_event      (trunc_event)
-  );
-
-  assign cfg = '0;
+  // Stream checks
+  frame_t                                              watch_frame_r;
+  logic                                                watch_top_r;
+  logic         [               2:0]                   watch_slot_r;
+  logic                                                watch_fed_r;
+  logic                                                watch_delivered;
+  logic                                                beat;
+  logic         [               8:0]                   word_type;
+  logic                                                is_header;
+  logic                                                is_record;
+  logic                                                is_trailer;
+  logic                                                is_watch;
+  frame_t                                              record_frame;
+  logic         [         KEY_W-1:0]                   record_key;
+  logic                                                in_event_r;
+  frame_t                                              event_frame_r;
+  logic         [      WINDOW_W-1:0]                   before_r;
+  logic         [      WINDOW_W-1:0]                   after_r;
+  logic                                                keyed_r;
+  logic         [         KEY_W-1:0]                   last_key_r;
+  logic         [               1:0]                   watch_count_r;
+  logic         [               1:0]                   events_r;
+  frame_t                                              window_first;
+  frame_t                                              window_offset;
+  frame_t                                              watch_offset;
+  logic                                                in_window;
+  logic                                                watch_in_window;
+  frame_t                                              key_step;
 
   // Reset in the first cycle, then run synchronized from frame S in phase 0
   always_ff @(posedge i_clk) begin
@@ -171,10 +111,16 @@ module tct_readout_check
 
   assume property (@(posedge i_clk) started_r == i_rst_n);
 
+`ifdef TCT_COVER_DIRECT
+  // Start near the frame counter wrap, release every frame and take every word, so that the
+  // covers are found within minutes. A trace of this harness is also one of the general harness.
+  assume property (@(posedge i_clk) i_sync_frame == FRAME_W'(16'hfff8) && i_release
+      && i_axis_tready);
+`endif
+
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       phase_r <= 1'b0;
-      sync_frame_r <= i_sync_frame;
       next_r <= i_sync_frame;
       watch_frame_r <= i_watch_frame;
       watch_top_r <= i_watch_top;
@@ -199,75 +145,167 @@ module tct_readout_check
     end
   end
 
-  // Deliver each half-frame of a released frame once, in order, before its write
-  assign cluster_frame = last_rel_r - FRAME_W'(i_cluster_age);
-  assign single_frame = last_rel_r - FRAME_W'(i_single_age);
-  assign cluster_lag = cluster_frame - sync_frame_r;
-  assign single_lag = single_frame - sync_frame_r;
-  assign cluster_step = cluster_frame - cluster_last_r;
-  assign single_step = single_frame - single_last_r;
-
-  assume property (@(posedge i_clk) !i_cluster_valid || (released_any_r && !rel_valid
-      && i_cluster_age >= 5'(EVAL_OFFSET) && i_cluster_age <= 5'(RECORD_AGE_MAX)
-      && !cluster_lag[FRAME_W-1]
-      && (!cluster_seen_r || (cluster_step != '0 && !cluster_step[FRAME_W-1])
-      || (cluster_step == '0 && cluster_last_top_r && !i_cluster_top))));
-
-  assume property (@(posedge i_clk) !i_single_valid || (released_any_r && !rel_valid
-      && i_single_age >= 5'(EVAL_OFFSET) && i_single_age <= 5'(RECORD_AGE_MAX)
-      && !single_lag[FRAME_W-1]
-      && (!single_seen_r || (single_step != '0 && !single_step[FRAME_W-1])
-      || (single_step == '0 && single_last_top_r && !i_single_top))));
-
-  // Valid clusters are packed from slot 0
-  assume property (@(posedge i_clk) (i_cluster_rec_valid & (i_cluster_rec_valid + 1'b1)) == '0);
+  // Stand in for the gather: frame F leaves a fixed time after the release of F + 30, with records
+  // of its own frame at their places, clusters whole and packed, and no pair, multiplicity or
+  // calibration record. Which records are present is free. The sync may lie up to 30 frames back,
+  // so frames are requested unreleased until one is requested released, and released from then
+  // on. This lets rows be written from the first release.
+  assign request_released = requested_released_r || i_sync_seen;
 
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
-      cluster_seen_r <= 1'b0;
-      single_seen_r  <= 1'b0;
+      requested_released_r <= 1'b0;
+    end else if (rel_valid && i_sync_seen) begin
+      requested_released_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      request_valid_r <= '0;
     end else begin
-      if (i_cluster_valid) begin
-        cluster_seen_r <= 1'b1;
-        cluster_last_r <= cluster_frame;
-        cluster_last_top_r <= i_cluster_top;
-      end
-      if (i_single_valid) begin
-        single_seen_r <= 1'b1;
-        single_last_r <= single_frame;
-        single_last_top_r <= i_single_top;
+      request_valid_r <= {request_valid_r[GATHER_LATENCY-2:0], rel_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    request_frame_r <= {request_frame_r[GATHER_LATENCY-2:0], next_r - FRAME_W'(WORD_READY_FRAMES)};
+    request_released_r <= {request_released_r[GATHER_LATENCY-2:0], request_released};
+  end
+
+  assign gather_valid = request_valid_r[GATHER_LATENCY-1];
+  assign gather_frame = request_frame_r[GATHER_LATENCY-1];
+  assign gather_released = request_released_r[GATHER_LATENCY-1];
+
+  for (genvar place = 0; place < FRAME_WORDS; place++) begin : g_place
+    assign gather_word[place] = place_word(gather_frame, place);
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_slot
+      localparam int PLACE = HALF_WORDS * half + CLUSTER_WORDS * slot;
+      if (slot + 1 < MAX_CLUSTERS) begin : g_next
+        assign cluster_whole[half][slot] = i_word_valid[PLACE+:CLUSTER_WORDS] == '0
+            ? i_word_valid[PLACE+CLUSTER_WORDS] == 1'b0
+            : i_word_valid[PLACE+:CLUSTER_WORDS] == '1;
+      end else begin : g_last
+        assign cluster_whole[half][slot] = i_word_valid[PLACE+:CLUSTER_WORDS] == '0
+            || i_word_valid[PLACE+:CLUSTER_WORDS] == '1;
       end
     end
   end
 
-  // Position records carry no frame, so the checks below pass over them
-  for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_cluster
-    assign cluster_rec[slot]  = make_cluster(cluster_frame, i_cluster_top, 2'(slot));
-    assign position_rec[slot] = {TYPE_POSITION, 55'd0};
-  end
+  assume property (@(posedge i_clk) i_word_valid[FRAME_WORDS-1:PAIR_BASE] == '0 && &cluster_whole);
 
-  for (genvar inst = 0; inst < NUM_SINGLES; inst++) begin : g_single
-    assign single_rec[inst] = make_single(single_frame, i_single_top);
-  end
+  tct_readout_writer u_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase         (phase_r),
+      .i_frame_valid   (gather_valid),
+      .i_frame         (gather_frame),
+      .i_frame_present (i_present),
+      .i_frame_released(gather_released),
+      .i_word_valid    (i_word_valid),
+      .i_word          (gather_word),
+      .o_row_we        (row_we),
+      .o_row           (row),
+      .o_group_we      (group_we),
+      .o_row_wdata     (row_wdata),
+      .o_index_wdata   (index_wdata),
+      .o_step          (step),
+      .o_step_frame    (step_frame),
+      .o_written_valid (written_valid),
+      .o_written_frame (written_frame),
+      .o_row_written   (row_written)
+  );
+
+  tct_readout_ring u_ring (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_phase      (phase_r),
+      .i_row_we     (row_we),
+      .i_row        (row),
+      .i_group_we   (group_we),
+      .i_row_wdata  (row_wdata),
+      .i_index_wdata(index_wdata),
+      .i_group_re   (group_re),
+      .i_group_row  (group_row),
+      .i_group_index(group_index),
+      .o_group      (group_data),
+      .i_index_re   (index_re),
+      .i_index_addr (index_addr),
+      .o_index_entry(index_entry)
+  );
 
   // Accept frames that have had their trigger word
   assign l1a_frame = last_rel_r - FRAME_W'(i_l1a_age);
 
   assume property (@(posedge i_clk) !i_l1a_valid || released_any_r);
 
-  // Note whether the followed record was fed in
+  // No commit is made, so the reset window and word limit hold throughout
+  tct_readout_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_l1a_valid     (i_l1a_valid),
+      .i_l1a_frame     (l1a_frame),
+      .o_drop          (drop),
+      .o_busy          (busy),
+      .i_written_valid (written_valid),
+      .i_written_frame (written_frame),
+      .i_after         (WINDOW_W'(RESET_AFTER)),
+      .i_after_switched(1'b0),
+      .o_head_valid    (head_valid),
+      .o_head_ready    (head_ready),
+      .o_head_frame    (head_frame),
+      .o_head_expired  (head_expired),
+      .i_pop           (pop)
+  );
+
+  tct_readout_reader u_reader (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_phase        (phase_r),
+      .i_head_valid   (head_valid),
+      .i_head_ready   (head_ready),
+      .i_head_frame   (head_frame),
+      .i_head_expired (head_expired),
+      .o_pop          (pop),
+      .i_l1a_drop     (drop),
+      .i_written_valid(written_valid),
+      .i_written_frame(written_frame),
+      .i_row_written  (row_written),
+      .i_before       (WINDOW_W'(RESET_BEFORE)),
+      .i_after        (WINDOW_W'(RESET_AFTER)),
+      .i_word_limit   (WORD_LIMIT_W'(RESET_WORD_LIMIT)),
+      .o_group_re     (group_re),
+      .o_group_row    (group_row),
+      .o_group_index  (group_index),
+      .i_group        (group_data),
+      .o_index_re     (index_re),
+      .o_index_addr   (index_addr),
+      .i_index_entry  (index_entry),
+      .o_axis_tvalid  (axis_tvalid),
+      .o_axis_tdata   (axis_tdata),
+      .o_axis_tlast   (axis_tlast),
+      .i_axis_tready  (i_axis_tready),
+      .o_event_done   (event_done),
+      .o_event_flagged(event_flagged)
+  );
+
+  // Note whether the followed record reached the writer in a released frame
+  assign watch_delivered = gather_valid && gather_released && i_present
+      && gather_frame == watch_frame_r && i_word_valid[watch_slot_r[2] ?
+      single_place(
+      watch_top_r
+  ) : cluster_place(
+      watch_top_r, watch_slot_r[1:0]
+  )];
+
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
       watch_fed_r <= 1'b0;
-    end else begin
-      if (i_cluster_valid && !watch_slot_r[2] && cluster_frame == watch_frame_r
-          && i_cluster_top == watch_top_r && i_cluster_rec_valid[watch_slot_r[1:0]]) begin
-        watch_fed_r <= 1'b1;
-      end
-      if (i_single_valid && watch_slot_r[2] && single_frame == watch_frame_r
-          && i_single_top == watch_top_r && i_single_fire[0]) begin
-        watch_fed_r <= 1'b1;
-      end
+    end else if (watch_delivered) begin
+      watch_fed_r <= 1'b1;
     end
   end
 
@@ -297,6 +335,7 @@ module tct_readout_check
       in_event_r <= 1'b0;
       keyed_r <= 1'b0;
       watch_count_r <= '0;
+      events_r <= '0;
     end else if (is_header) begin
       in_event_r <= 1'b1;
       event_frame_r <= axis_tdata[31:16];
@@ -306,6 +345,9 @@ module tct_readout_check
       watch_count_r <= '0;
     end else if (is_trailer) begin
       in_event_r <= 1'b0;
+      if (events_r != 2'd3) begin
+        events_r <= events_r + 2'd1;
+      end
     end else if (is_record) begin
       keyed_r <= 1'b1;
       last_key_r <= record_key;
@@ -329,5 +371,17 @@ module tct_readout_check
   a_complete :
   assert property (@(posedge i_clk) !started_r || !is_trailer || axis_tdata[54] || axis_tdata[53]
       || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+
+  // An event leaves with records, two events leave one after the other, and the followed
+  // record leaves in a complete event
+  c_event_records :
+  cover property (@(posedge i_clk) started_r && is_trailer && keyed_r);
+
+  c_two_events :
+  cover property (@(posedge i_clk) started_r && is_trailer && keyed_r && events_r == 2'd1);
+
+  c_watch_sent :
+  cover property (@(posedge i_clk) started_r && is_trailer && !axis_tdata[54] && !axis_tdata[53]
+      && watch_count_r == 2'd1);
 
 endmodule

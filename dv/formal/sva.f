@@ -2,6 +2,7 @@ compact/tct_compact_sva.sv
 seed/tct_seed_sva.sv
 trig_out/tct_trig_out_sva.sv
 readout/tct_readout_sva.sv
+readout/tct_readout_gather_sva.sv
 commit/tct_commit_sva.sv
 commit/tct_commit_frame_sva.sv
 commit/tct_commit_trig_sva.sv

@@ -22,7 +22,7 @@
 # two tasks assume. Their invariants follow the two entries of the tracked
 # frame in each memory, the write on its way to them and their reads.
 #
-# reader: the writer, ring, accept queue and reader, bounded at 40 cycles,
+# reader: the writer, ring, accept queue and reader, bounded at 41 cycles,
 # the depth at which the cover task carries two events with records through
 # the reader. The gather is replaced by its guarantee. Which records a frame
 # holds, whether it is present, and the release from which frames are written
@@ -31,9 +31,9 @@
 # leave exactly once in every complete event whose window holds it.
 #
 # cover: the reader harness, started at frame 0xFFF8 with every frame released
-# and every word taken, reaches an event that leaves with records (cycle 28),
-# a complete event that carries the tracked record (36) and two events with
-# records one after the other (40).
+# and every word taken, reaches an event that leaves with records (step 28),
+# a complete event that carries the tracked record (step 36) and two events
+# with records one after the other (step 40, so depth 41).
 #
 # Yosys treats memory bits that are only ever written with a constant as that
 # constant, so the garbage of never-written entries is not modelled in those
@@ -57,10 +57,10 @@ gather_singles: mode prove
 gather_singles: depth 2
 gather_singles: timeout 180
 reader: mode bmc
-reader: depth 40
-reader: timeout 60
+reader: depth 41
+reader: timeout 120
 cover: mode cover
-cover: depth 40
+cover: depth 41
 cover: timeout 420
 
 [engines]

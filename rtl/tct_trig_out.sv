@@ -92,6 +92,22 @@ module tct_trig_out
   frame_t                       next_tag_r;
   logic      [ NUM_SOURCES-1:0] next_fire_r;
   logic                         exists;
+  logic                         on_schedule;
+
+  // Lowered ALIGN_DELAY
+  logic                         jump_now;
+  logic                         jump_pending_r;
+  frame_t                       jump_last_r;
+  frame_t                       jump_next_r;
+  logic      [     ALIGN_W-1:0] jump_delay_r;
+  frame_t                       jump_last;
+  frame_t                       jump_next;
+  logic      [     ALIGN_W-1:0] old_delay;
+  frame_t                       old_due_frame;
+  logic                         before_jump;
+  logic                         old_time;
+  logic                         skip;
+  logic      [     ALIGN_W-1:0] word_delay;
 
   // Configuration
   logic                         switched_r;
@@ -204,6 +220,36 @@ module tct_trig_out
     end
   end
 
+  // Finalize the last 30 frames before a lowered ALIGN_DELAY at T_F + 60 under the old value,
+  // because frame F + 30 is passed over or released early. The pointer then skips the passed
+  // frames, so the first frame after the jump still finalizes at the release of its F + 30.
+  assign jump_now = i_rel_valid && started_r && (i_rel_frame != rel_last_r + 1'b1);
+  assign jump_last = jump_now ? rel_last_r : jump_last_r;
+  assign jump_next = jump_now ? i_rel_frame : jump_next_r;
+  assign old_delay = jump_now ? ALIGN_W'(i_frame - rel_last_r - 1'b1) : jump_delay_r;
+  assign old_due_frame = ptr_r + FRAME_W'(old_delay) + FRAME_W'(WORD_READY_FRAMES);
+  assign before_jump = (jump_now || jump_pending_r) && !frame_after(ptr_r, jump_last);
+  assign old_time = !i_phase && frame_reached(i_frame, old_due_frame);
+  assign skip = due && before_jump && (ptr_r == jump_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_pending_r <= 1'b0;
+    end else if (jump_now) begin
+      jump_pending_r <= !skip;
+    end else if (skip) begin
+      jump_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (jump_now) begin
+      jump_last_r  <= rel_last_r;
+      jump_next_r  <= i_rel_frame;
+      jump_delay_r <= old_delay;
+    end
+  end
+
   // Finalize in frame order
   assign rel_lag = i_rel_frame - ptr_r;
   assign last_lag = rel_last_r - ptr_r;
@@ -212,8 +258,18 @@ module tct_trig_out
       rel_lag, FRAME_W'(WORD_READY_FRAMES)
   )) || frame_reached(
       last_lag, FRAME_W'(WORD_READY_FRAMES)
-  ));
-  assign ptr_nxt = started_r ? (ptr_r + FRAME_W'(due)) : i_sync_frame;
+  )) && (!before_jump || old_time);
+  assign on_schedule = scheduled || before_jump;
+
+  always_comb begin
+    if (!started_r) begin
+      ptr_nxt = i_sync_frame;
+    end else if (skip) begin
+      ptr_nxt = jump_next;
+    end else begin
+      ptr_nxt = ptr_r + FRAME_W'(due);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,8 +377,9 @@ module tct_trig_out
     end
   end
 
-  // Send late when the latency is shorter than the word-ready time
-  assign late = latency_use < (LATENCY_W'(i_align_delay) + LATENCY_W'(LATE_MARGIN));
+  // Send late when the latency is shorter than the word-ready time of the frame's own release
+  assign word_delay = before_jump ? old_delay : i_align_delay;
+  assign late = latency_use < (LATENCY_W'(word_delay) + LATENCY_W'(LATE_MARGIN));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,7 +388,7 @@ module tct_trig_out
       late_go_r   <= 1'b0;
     end else begin
       fin_valid_r <= exists;
-      late_wait_r <= exists && late && scheduled;
+      late_wait_r <= exists && late && on_schedule;
       late_go_r   <= late_wait_r;
     end
   end
@@ -455,8 +512,8 @@ module tct_trig_out
       !i_rst_n
   ));
 
-  // Last release jump. A lowered ALIGN_DELAY brings the finalize point forward for the frames
-  // evaluated before the jump, which then lose the sources that come late.
+  // Last release jump. A lowered ALIGN_DELAY moves the last release past F + 29 of the frames
+  // evaluated before the jump, whose sources still arrive on the old schedule.
   logic   jumped_r;
   frame_t jump_from_r;
   frame_t jump_to_r;
@@ -534,7 +591,21 @@ module tct_trig_out
   assert property (scheduled && started_r |-> due);
 
   a_finalize_in_order :
-  assert property (due |=> ptr_r == $past(ptr_r) + FRAME_W'(1));
+  assert property (due && !skip |=> ptr_r == $past(ptr_r) + FRAME_W'(1));
+
+  a_skip_passed :
+  assert property (skip |=> ptr_r == $past(jump_next));
+
+  // The frames before a jump start exactly on their old schedule, and jumps are far apart
+  a_jump_pointer :
+  assert property (jump_now |-> (ptr_r == rel_last_r - FRAME_W'(WORD_READY_FRAMES - 1))
+      && !jump_pending_r);
+
+  a_old_time_exact :
+  assert property (due && before_jump |-> i_frame == old_due_frame);
+
+  a_late_on_schedule :
+  assert property (exists && late |-> on_schedule);
 
   a_lag_bounded :
   assert property (started_r |-> !frame_reached(last_lag, FRAME_W'(ACC_FRAMES - 1)));

@@ -272,6 +272,10 @@ module tct_trig_out_check
       && span >= ELAPSED_W'(WORD_READY_FRAMES)) ? last_rel_r - FRAME_W'(WORD_READY_FRAMES - 1)
       : sync_frame_r));
 
+  // Check that no release jump is pending while ALIGN_DELAY is held
+  a_no_jump :
+  assert property (@(posedge i_clk) !started_r || !u_dut.jump_pending_r);
+
   // A slot holds frame LAST - BACK once that frame is released, for BACK up to 127
   always_ff @(posedge i_clk) begin
     if (!started_r) begin

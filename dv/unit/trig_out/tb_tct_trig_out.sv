@@ -782,9 +782,8 @@ module tb_tct_trig_out;
     report($sformatf("late words at ALIGN_DELAY %0d", delay));
   endtask
 
-  // ALIGN_DELAY lowered by 48 with the output on at LATENCY 128: the frames finalized at once after
-  // the jump leave on time, most of them found in the write queue of the trigger ring. Frames whose
-  // sources would arrive after the jump carry none.
+  // ALIGN_DELAY lowered by 48 with the output on at LATENCY 128: the frames released before the
+  // jump leave on time. Frames whose sources would arrive after the jump carry none.
   task automatic test_align_drop();
     int sent_before;
     do_reset();

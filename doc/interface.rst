@@ -1137,6 +1137,19 @@ cycle ``T_(F+30)``, which is ``T_F + 60``, phase 0 of counter frame
 no word is late. ``LATENCY`` takes 16 to 1,024, and values below 128 are for
 tests. Late words are counted when they leave.
 
+A commit that lowers ``ALIGN_DELAY`` passes over frame ``F + 30``, or releases
+it before ``T_F + 60``, for each of the last 30 frames released before the
+change, frame ``C`` included. The word of each of these frames is still formed
+in cycle ``T_F + 60``, which is phase 0 of counter
+frame ``F + ALIGN_DELAY + 30`` with the value under which frame ``F`` was
+released. That value also decides whether the word is late and when a late word
+leaves. The word of frame ``C`` therefore takes the new ``LATENCY`` and the old
+``ALIGN_DELAY``. The first frame released after the change has its word formed
+one frame later, in cycle ``T_(F+30)``. For example, with ``C`` = 1394,
+``ALIGN_DELAY`` lowered from 48 to 8 and ``LATENCY`` 38, the late word of frame
+1394 leaves in phase 1 of counter frame 1473 and that of frame 1435 in phase 1
+of counter frame 1474.
+
 A commit that changes ``LATENCY`` applies the new value to the words of frames
 ``C`` and later. One word can leave per frame, so when the value is lowered, the
 words of frames before ``C`` that are due at or after counter frame

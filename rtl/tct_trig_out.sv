@@ -142,8 +142,6 @@ module tct_trig_out
   logic                         ontime_load;
   frame_t                       load_frame;
   logic                         bypass_hit;
-  logic                         queue_hit;
-  logic      [   TRIG_BITS-1:0] queue_hit_word;
   logic      [   TRIG_BITS-1:0] ring_word;
 
   // Output
@@ -422,8 +420,6 @@ module tct_trig_out
       .o_load          (ontime_load),
       .o_load_frame    (load_frame),
       .o_bypass_hit    (bypass_hit),
-      .o_queue_hit     (queue_hit),
-      .o_queue_word    (queue_hit_word),
       .o_ring_word     (ring_word)
   );
 
@@ -442,9 +438,6 @@ module tct_trig_out
     if (late_go_r || (ontime_load && bypass_hit)) begin
       o_trig_word  <= fin_word_r;
       o_trig_frame <= fin_frame_r;
-    end else if (ontime_load && queue_hit) begin
-      o_trig_word  <= queue_hit_word;
-      o_trig_frame <= load_frame;
     end else if (ontime_load) begin
       o_trig_word  <= ring_word;
       o_trig_frame <= load_frame;

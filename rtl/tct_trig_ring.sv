@@ -22,33 +22,17 @@ module tct_trig_ring
     output logic                   o_load,
     output frame_t                 o_load_frame,
     output logic                   o_bypass_hit,
-    output logic                   o_queue_hit,
-    output logic   [TRIG_BITS-1:0] o_queue_word,
     output logic   [TRIG_BITS-1:0] o_ring_word
 );
 
   localparam int RING_W = (TRIG_RING_FRAMES > 1) ? $clog2(TRIG_RING_FRAMES) : 1;
   localparam int TAG_W = FRAME_W - RING_W;
   localparam int ENTRY_W = TAG_W + TRIG_BITS;
-  localparam int QUEUE_DEPTH = 16;
-  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int READ_AHEAD = 2;
 
   function automatic logic frame_after(input frame_t frame, input frame_t target);
     return frame_reached(frame, target) && (frame != target);
   endfunction
-
-  // Write queue
-  logic                          fin_write;
-  logic                          queue_push;
-  logic                          queue_pop;
-  frame_t                        queue_frame_r     [QUEUE_DEPTH];
-  logic   [       TRIG_BITS-1:0] queue_word_r      [QUEUE_DEPTH];
-  logic   [     QUEUE_DEPTH-1:0] queue_valid_r;
-  logic   [         QUEUE_W-1:0] queue_head_r;
-  logic   [         QUEUE_W-1:0] queue_tail_r;
-  logic                          queue_hit;
-  logic   [       TRIG_BITS-1:0] queue_hit_word;
 
   // Ring
   logic                          ring_we;
@@ -97,53 +81,11 @@ module tct_trig_ring
   logic                          sent_any_r;
   frame_t                        sent_last_r;
 
-  // Write on-time words in phase 1, because phase 0 reads. A word finalized in phase 0, which only
-  // happens while the finalize pointer catches up after a lowered ALIGN_DELAY, waits in a queue for
-  // a free phase 1, and a read looks it up there.
-  assign fin_write = i_fin_valid && !i_fin_late;
-  assign queue_push = fin_write && !i_phase;
-  assign queue_pop = queue_valid_r[queue_head_r] && i_phase && !fin_write;
-  assign ring_we = i_phase && (fin_write || queue_valid_r[queue_head_r]);
-  assign ring_wframe = fin_write ? i_fin_frame : queue_frame_r[queue_head_r];
-  assign ring_wword = fin_write ? i_fin_word : queue_word_r[queue_head_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_valid_r <= '0;
-      queue_head_r  <= '0;
-      queue_tail_r  <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_valid_r[queue_tail_r] <= 1'b1;
-        queue_tail_r <= queue_tail_r + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_valid_r[queue_head_r] <= 1'b0;
-        queue_head_r <= queue_head_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (queue_push) begin
-      queue_frame_r[queue_tail_r] <= i_fin_frame;
-      queue_word_r[queue_tail_r]  <= i_fin_word;
-    end
-  end
-
-  // Find the frame being loaded among the queued words. A word queued up to the phase 0 before
-  // the load is in the queue by now, and one that left it was written into the ring before the
-  // read or in the phase 1 right after it, which the passed-write register keeps.
-  always_comb begin
-    queue_hit = 1'b0;
-    queue_hit_word = '0;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (queue_valid_r[entry] && (queue_frame_r[entry] == load_frame_r)) begin
-        queue_hit = 1'b1;
-        queue_hit_word = queue_word_r[entry];
-      end
-    end
-  end
+  // Write on-time words in phase 1, because phase 0 reads. The unit finalizes every word in
+  // phase 0, so a word is written in the cycle after it.
+  assign ring_we = i_phase && i_fin_valid && !i_fin_late;
+  assign ring_wframe = i_fin_frame;
+  assign ring_wword = i_fin_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,8 +193,7 @@ module tct_trig_ring
   assign array_hit = load_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] ==
       load_frame_r[FRAME_W-1:RING_W]);
   assign ring_hit = passed_hit_r || array_hit;
-  assign ontime_load = read_pending_r && (bypass_hit || queue_hit || ring_hit) &&
-      (!sent_any_r || frame_after(
+  assign ontime_load = read_pending_r && (bypass_hit || ring_hit) && (!sent_any_r || frame_after(
       load_frame_r, sent_last_r
   ));
 
@@ -270,8 +211,6 @@ module tct_trig_ring
   assign o_load = ontime_load;
   assign o_load_frame = load_frame_r;
   assign o_bypass_hit = bypass_hit;
-  assign o_queue_hit = queue_hit;
-  assign o_queue_word = queue_hit_word;
   assign o_ring_word = passed_hit_r ? passed_word_r : ring_rdata[TRIG_BITS-1:0];
 
   // The read pipeline follows a RAM that returns data in the third cycle
@@ -287,17 +226,14 @@ module tct_trig_ring
       !i_rst_n
   ));
 
-  // The ring has one port, and the queue never fills
+  // The ring has one port, and no on-time word comes out of phase
   a_ring_one_access :
   assert property (!(ring_we && ring_re));
 
-  a_queue_room :
-  assert property (queue_push |-> !queue_valid_r[queue_tail_r]);
+  a_write_phase :
+  assert property (i_fin_valid && !i_fin_late |-> i_phase);
 
-  // A frame is queued at most once, and an on-time read finds it in one place only
-  a_queue_one_source :
-  assert property (read_pending_r |-> !(queue_hit && (bypass_hit || ring_hit)));
-
+  // An on-time read finds its frame in one place only
   a_passed_one_source :
   assert property (read_pending_r && passed_hit_r |-> !array_hit && !bypass_hit);
 

@@ -354,11 +354,8 @@ module tct_trig_out_check
   assert property (@(posedge i_clk) !started_r || (u_dut.late_wait_r == (u_dut.fin_valid_r
       && late_mode) && u_dut.late_go_r == (switch_done && late_mode && !phase_r)));
 
-  // Check the ring, its read schedule and the last word sent on time
-  a_queue_empty :
-  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.queue_valid_r == '0);
-
-  // A read leaves in phase 0, waits through the next phase 0 and returns its data in phase 1
+  // Check the ring, its read schedule and the last word sent on time. A read leaves in phase 0,
+  // waits through the next phase 0 and returns its data in phase 1.
   a_read_stages :
   assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.read_issued_r == phase_r
       && u_dut.u_ring.read_wait_r == (!phase_r && !first_cycle)

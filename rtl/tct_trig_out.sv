@@ -103,9 +103,7 @@ module tct_trig_out
   frame_t                       jump_last;
   frame_t                       jump_next;
   logic      [     ALIGN_W-1:0] old_delay;
-  frame_t                       old_due_frame;
   logic                         before_jump;
-  logic                         old_time;
   logic                         skip;
   logic      [     ALIGN_W-1:0] word_delay;
 
@@ -218,16 +216,15 @@ module tct_trig_out
     end
   end
 
-  // Finalize the last 30 frames before a lowered ALIGN_DELAY at T_F + 60 under the old value,
-  // because frame F + 30 is passed over or released early. The pointer then skips the passed
-  // frames, so the first frame after the jump still finalizes at the release of its F + 30.
+  // Finalize the last 30 frames before a lowered ALIGN_DELAY one per release from the jump on,
+  // which is T_F + 60 under the old value, because frame F + 30 is passed over or released early.
+  // The pointer then skips the passed frames, so the first frame after the jump still finalizes
+  // at the release of its F + 30.
   assign jump_now = i_rel_valid && started_r && (i_rel_frame != rel_last_r + 1'b1);
   assign jump_last = jump_now ? rel_last_r : jump_last_r;
   assign jump_next = jump_now ? i_rel_frame : jump_next_r;
   assign old_delay = jump_now ? ALIGN_W'(i_frame - rel_last_r - 1'b1) : jump_delay_r;
-  assign old_due_frame = ptr_r + FRAME_W'(old_delay) + FRAME_W'(WORD_READY_FRAMES);
   assign before_jump = (jump_now || jump_pending_r) && !frame_after(ptr_r, jump_last);
-  assign old_time = !i_phase && frame_reached(i_frame, old_due_frame);
   assign skip = due && before_jump && (ptr_r == jump_last);
 
   always_ff @(posedge i_clk) begin
@@ -256,7 +253,7 @@ module tct_trig_out
       rel_lag, FRAME_W'(WORD_READY_FRAMES)
   )) || frame_reached(
       last_lag, FRAME_W'(WORD_READY_FRAMES)
-  )) && (!before_jump || old_time);
+  )) && (!before_jump || i_rel_valid);
   assign on_schedule = scheduled || before_jump;
 
   always_comb begin
@@ -593,9 +590,6 @@ module tct_trig_out
   a_jump_pointer :
   assert property (jump_now |-> (ptr_r == rel_last_r - FRAME_W'(WORD_READY_FRAMES - 1))
       && !jump_pending_r);
-
-  a_old_time_exact :
-  assert property (due && before_jump |-> i_frame == old_due_frame);
 
   a_late_on_schedule :
   assert property (exists && late |-> on_schedule);

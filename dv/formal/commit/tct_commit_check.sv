@@ -98,6 +98,7 @@ module tct_commit_check
   frame_t                                   trig_lag;
   frame_t                                   trig_since_commit;
   frame_t                                   trig_behind;
+  frame_t                                   trig_gap;
 
   // Multiplicity and calibration unit
   localparam cfg_t CFG_RESET = cfg_reset();
@@ -639,6 +640,7 @@ module tct_commit_check
   assign trig_lag = u_trig.rel_last_r - u_trig.ptr_r;
   assign trig_since_commit = u_trig.ptr_r - commit_frame;
   assign trig_behind = trig_lag - FRAME_W'(WORD_READY_FRAMES - 1);
+  assign trig_gap = u_trig.jump_next_r - u_trig.jump_last_r - 1'b1;
 `endif
   assign shadow_write_kind = u_csr.write_r && (4'(u_csr.kind_r) == KIND_SHADOW
       || 4'(u_csr.kind_r) == KIND_TABLE);
@@ -828,21 +830,29 @@ module tct_commit_check
       : (!rel_seen_r && next_r == sync_frame_r && (phase_r || u_trig.ptr_r == sync_frame_r)
       && (synced_r || (sync_frame_r == '0 && u_trig.ptr_r == '0)))));
 
-  // Check that the pointer trails the last release by 29 frames, or stays at the sync frame
+  // Check that the pointer trails the last release by 29 frames, not counting the frames that a
+  // skip passed over, or stays at the sync frame
   a_trig_pointer :
-  assert property (@(posedge i_clk) !started_r || !u_trig.started_r
-      || trig_lag == FRAME_W'(WORD_READY_FRAMES - 1) || (trig_lag < FRAME_W'(WORD_READY_FRAMES - 1)
-      && u_trig.ptr_r == sync_frame_r) || (trig_lag > FRAME_W'(WORD_READY_FRAMES - 1)
-      && trig_behind <= FRAME_W'(SKIP_MAX)));
+  assert property (@(posedge i_clk) !started_r || !u_trig.started_r || (u_trig.jump_pending_r
+      ? trig_behind == trig_gap : (trig_lag == FRAME_W'(WORD_READY_FRAMES - 1)
+      || (trig_lag < FRAME_W'(WORD_READY_FRAMES - 1) && u_trig.ptr_r == sync_frame_r))));
 
-  // Check that after the skip the pointer catches up by at least one frame per release, and has
-  // caught up before the next commit reaches its frame C
-  a_trig_catch_up :
-  assert property (@(posedge i_clk) !started_r || !u_trig.started_r
-      || trig_lag <= FRAME_W'(WORD_READY_FRAMES - 1) || (pending && u_csr.reached_r
-      ? (u_csr.hold_count_r != '0 && trig_behind + FRAME_W'(u_csr.hold_count_r)
-      <= FRAME_W'(SKIP_MAX + 1)) : pending ? (next_lag[FRAME_W-1] && trig_behind <= -next_lag)
-      : trig_behind <= FRAME_W'(SKIP_MAX + 1 - COMMIT_HOLD)));
+  // Check that a commit requested while the pointer waits at the sync frame lies at least the
+  // commit lead beyond it
+  a_trig_commit_lead :
+  assert property (@(posedge i_clk) !started_r || !pending || (u_trig.started_r
+      && trig_lag >= FRAME_W'(WORD_READY_FRAMES - 1)) || !frame_after(
+      sync_frame_r + FRAME_W'(COMMIT_LEAD), commit_frame
+  ));
+
+  // Check that a skip follows the release of C, and that the frames up to C then finalize one per
+  // release and end 29 releases after C
+  a_trig_skip :
+  assert property (@(posedge i_clk) !started_r || !u_trig.jump_pending_r || (pending
+      && u_csr.reached_r && u_csr.hold_count_r != '0 && u_trig.started_r
+      && u_trig.jump_last_r == commit_frame && trig_gap != '0
+      && trig_gap <= FRAME_W'(SKIP_MAX) && commit_frame - u_trig.ptr_r
+      + FRAME_W'(u_csr.hold_count_r) == FRAME_W'(WORD_READY_FRAMES - 1)));
 
   // Check that the switch is armed exactly while a pending commit has reached the pointer
   a_trig_armed :

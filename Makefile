@@ -72,6 +72,14 @@ PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n:35
 PNR_LAYOUTS += hist_macros:small:tct_hist:i_rst_n
 
 include tools/pnr.mk
+
+# Gate-level runs of make gate, one top-level case per build. Every word of the formal build leaves
+# late, because its trigger ring is 8 frames deep, so the small build adds a short case with words on
+# time.
+GATE_BUILDS := formal small
+GATE_CASE.formal := formal_basic
+GATE_CASE.small := gate_small
+
 include tools/gate.mk
 
 # Tests that fail and are listed as known issues, one name and its reason a line

@@ -66,6 +66,9 @@ package tct_pkg;
   localparam int MASK_LINKS_PER_WORD = 3;
   localparam int MASK_WORDS = (NUM_XLINKS + MASK_LINKS_PER_WORD - 1) / MASK_LINKS_PER_WORD;
 
+  // Cycles from a RAM wrapper's read request to its data on o_rdata
+  localparam int RAM_READ_LATENCY = 3;
+
   // Timing constants in frames
   localparam int EVAL_OFFSET = 4;
   localparam int WORD_READY_FRAMES = 30;
@@ -144,6 +147,9 @@ package tct_pkg;
   localparam int TILE_SUM_W = E_W + 1;
   localparam int PERSIST_W = 3;
   localparam int HODO_LATENCY = 3;
+  // Cycles from a release at the unit inputs, three cycles after T_R, to the top-half clusters of
+  // frame R - EVAL_OFFSET
+  localparam int CLUSTER_DELAY = 9;
   localparam int MULT_CALIB_LATENCY = 6;
   localparam int HODO_LAYERS = 2;
   localparam int MULT_WINDOW_W = 5;

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, RESET_PIN_DELAY, TYPE_CLUSTER, AmbiguousStimulus, cluster_seed_from_record, mask_words)
 from readout import (  # noqa: E402
-    BUSY_MARGIN, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
+    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
 import regs  # noqa: E402
 from tct_model import read_stimulus, run_model  # noqa: E402
 
@@ -25,9 +25,6 @@ REPORT_LIMIT = 10
 # before the header.
 TAKE_LEAD = 16
 
-# The model writes a row in the release cycle of frame F + 30 and the block a fixed few cycles later,
-# so the cycles in which o_busy may follow the old settings start that much later
-WRITE_LAG = BUSY_MARGIN
 
 
 @dataclass
@@ -196,9 +193,17 @@ def check_events(tally, build, model, received):
         tally.check(problem is None, f"{label}: {problem}")
 
 
+def block_switch(model, commit):
+    """Cycle in which the block switches the readout to a commit, None when it never does"""
+    # Shift the model's write by the ring write delay, because the model writes a row in the release
+    # cycle of frame F + 30
+    switch = model.switch_cycle(commit)
+    return None if switch is None else switch + RING_WRITE_DELAY
+
+
 def commit_windows(model):
     """(access, switch) cycles of every commit, the switch None when it never happens"""
-    return [(commit.access, model.switch_cycle(commit)) for commit in model.commits]
+    return [(commit.access, block_switch(model, commit)) for commit in model.commits]
 
 
 def check_guarantee(tally, model, stim, sent, received):
@@ -224,7 +229,7 @@ def check_guarantee(tally, model, stim, sent, received):
         covered = (event.frame + s.latency <= counter <= event.frame + s.latency + 512
                    and all(f in model.released and f >= model.sync_frame for f in window)
                    and stim.backpressure == 0
-                   and not any(access <= cycle and (switch is None or switch + WRITE_LAG >= cycle)
+                   and not any(access <= cycle and (switch is None or switch >= cycle)
                                for access, switch in commits)
                    and not any(switch is not None and cycle <= switch <= seen.trailer for _, switch in commits))
         if not covered:
@@ -240,19 +245,22 @@ def check_guarantee(tally, model, stim, sent, received):
 def expected_busy(build, model, taken, received, end):
     """o_busy of each cycle by the rule, None where the ports leave it open, with Q"""
     switches = sorted((switch, commit.settings) for commit in model.commits
-                      for switch in [model.switch_cycle(commit)] if switch is not None)
+                      for switch in [block_switch(model, commit)] if switch is not None)
     settings = model.reset_settings
     drain = DrainBound()
     level = queue_level(build)
-    taken_cycles = set(taken)
+    taken_frames = dict(taken)
+    taken = [cycle for cycle, _ in taken]
     headers = [seen.header for seen in received] + [None] * (len(taken) - len(received))
     trailers = [seen.trailer for seen in received] + [None] * (len(taken) - len(received))
     expected = {RESET_PIN_DELAY: (False, 0, 0, 0)}
     latest_trailer = -1
     before = 0
     for cycle in range(RESET_PIN_DELAY, end):
+        switched = False
         while switches and switches[0][0] <= cycle:
             settings = switches.pop(0)[1]
+            switched = True
 
         # Every event accepted before this cycle has sent its trailer by its end
         while before < len(taken) and taken[before] < cycle:
@@ -260,7 +268,10 @@ def expected_busy(build, model, taken, received, end):
             latest_trailer = max(latest_trailer, trailer if trailer is not None else end + 1)
             before += 1
         all_sent = latest_trailer <= cycle
-        drain.update(all_sent, False, cycle in taken_cycles, build, settings)
+        accept = None
+        if cycle in taken_frames:
+            accept = (taken_frames[cycle], model.counter_at(cycle))
+        drain.update(all_sent, False, accept, build, settings, switched)
         window = drain.window_term(build, settings)
 
         # Accepts still waiting at the end of the cycle, with and without a take before the header
@@ -274,7 +285,8 @@ def expected_busy(build, model, taken, received, end):
             value = None
         else:
             value = False
-        expected[cycle + 1] = (value, drain.value, deadline(build, settings) - event_bound(build, settings), possible)
+        room = deadline(build, settings) - event_bound(build, settings)
+        expected[cycle + 1] = (value, drain.value, room, drain.hold, possible)
     return expected
 
 
@@ -283,13 +295,14 @@ def check_busy(tally, build, model, stim, sent, received, trace):
     if stim.resets:
         tally.check(False, "busy: the trace is not checked across resets")
         return
-    taken = [cycle for cycle, _, _ in sent if cycle not in set(model.drops)]
+    dropped = set(model.drops)
+    taken = [(cycle, frame) for cycle, frame, _ in sent if cycle not in dropped]
     end = stim.cycles
     expected = expected_busy(build, model, taken, received, end)
     skipped = set()
     for _, switch in commit_windows(model):
         if switch is not None:
-            skipped.update(range(switch + 1, switch + WRITE_LAG + SWITCH_CYCLES + 1))
+            skipped.update(range(switch + 1, switch + SWITCH_CYCLES + 1))
     changes = dict(trace)
     value = 0
     compared = 0
@@ -311,9 +324,9 @@ def check_busy(tally, build, model, stim, sent, received, trace):
     print(f"check: o_busy high in {high} cycles, {compared} cycles compared with the rule, {open_cycles} "
           f"left open by the queue term", flush=True)
     tally.check(compared > 0, "busy: no cycle compared with the rule")
-    for cycle, value, (rule, drain, room, waiting) in wrong[:REPORT_LIMIT]:
+    for cycle, value, (rule, drain, room, hold, waiting) in wrong[:REPORT_LIMIT]:
         tally.check(False, f"busy: cycle {cycle}: o_busy is {value}, the rule gives {int(rule)} "
-                           f"(Q {drain} against D - E = {room}, {waiting} accepts waiting)")
+                           f"(Q {drain} against D - E = {room}, H {int(hold)}, {waiting} accepts waiting)")
     tally.check(not wrong, f"busy: o_busy differs from the rule in {len(wrong)} cycles")
 
 

@@ -12,21 +12,41 @@ def event_words(build, before, after):
     return build.full_frame_words * window_frames(before, after) + build.mask_words + 2
 
 
+# Idle cycles after each header at full load, fewest and most
+HEADER_IDLE = (4, 5)
+
+# Cycles from the row write of frame F + AFTER, or from a later accept, to the header of a lone event
+HEADER_DELAY = 7
+
+# Cycle of the row write of frame F after the release of frame F + 30
+RING_WRITE_DELAY = 8
+
+
+def event_cycles(build, before, after, idle):
+    return event_words(build, before, after) + idle
+
+
 def frames_per_accept(build, before, after):
-    """Frames the stream needs for one full-load event at one word per cycle"""
-    return -(-event_words(build, before, after) // 2)
+    """Frames the stream needs for one full-load event at one word per cycle and its fewest idle cycles"""
+    return -(-event_cycles(build, before, after, HEADER_IDLE[0]) // 2)
 
 
 def lone_header_cycles(latency, align_delay):
-    """Cycles from the release of F to the header of an accept that arrives at F + LATENCY and finds the
-    queue empty"""
-    return 2 * (latency - align_delay)
+    """Cycles from the release of F to the header of an accept that arrives in phase 0 of F + LATENCY and
+    finds the queue empty and the stream idle"""
+    return 2 * (latency - align_delay) + HEADER_DELAY
+
+
+def frame_complete(build, header_cycles, before, k):
+    """True when frame F - BEFORE + k of a full-load event is whole, every earlier window frame being whole"""
+    return header_cycles + build.full_frame_words * (k + 1) <= 2 * (
+        build.index_frames + WORD_READY_FRAMES - before + k) + HEADER_DELAY
 
 
 def window_complete(build, header_cycles, before, after):
     """True when a full-load event whose header leaves header_cycles after the release of F is whole"""
     words = build.full_frame_words * window_frames(before, after)
-    return header_cycles + words <= 2 * (build.index_frames + WORD_READY_FRAMES + after)
+    return header_cycles + words <= 2 * (build.index_frames + WORD_READY_FRAMES + after) + HEADER_DELAY
 
 
 def lone_accept_complete(build, latency, align_delay, before, after):
@@ -36,10 +56,11 @@ def lone_accept_complete(build, latency, align_delay, before, after):
 
 def events_ahead_allowed(build, latency, align_delay, before, after):
     """Events that may be sent before a full-load event, the one in progress included, with the event
-    still whole"""
-    room = 2 * (build.index_frames + WORD_READY_FRAMES + after) - lone_header_cycles(latency, align_delay)
+    still whole when each is followed by its most idle cycles"""
+    room = 2 * (build.index_frames + WORD_READY_FRAMES + after) + HEADER_DELAY
+    room -= lone_header_cycles(latency, align_delay)
     room -= build.full_frame_words * window_frames(before, after)
-    return room // event_words(build, before, after) if room >= 0 else -1
+    return room // event_cycles(build, before, after, HEADER_IDLE[1]) if room >= 0 else -1
 
 
 # Cycles the rule adds to the deadline and the wait bound, and the cycles after a readout switch in
@@ -63,31 +84,54 @@ def deadline(build, settings):
                 - settings.before) - BUSY_MARGIN
 
 
-def wait_bound(settings):
-    """R, the longest wait of an accept for the newest frame allowed for its records"""
-    return max(0, 2 * (settings.after + WORD_READY_FRAMES + settings.align_delay - settings.latency) + BUSY_MARGIN)
+def frame_ahead(frame, counter):
+    """F - X as a signed 16-bit difference"""
+    return ((frame - counter + 0x8000) & 0xFFFF) - 0x8000
+
+
+def wait_bound(settings, frame, counter):
+    """R_F, the longest wait of an accept for frame F that arrives in counter frame X for its records"""
+    ahead = frame_ahead(frame, counter)
+    return max(0, 2 * (ahead + settings.after + WORD_READY_FRAMES + settings.align_delay) + BUSY_MARGIN)
 
 
 def queue_level(build):
     return 1 if build.name == "formal" else build.l1a_depth - QUEUE_SPARE
 
 
+# Cycles from a readout switch in which the switch hold is set whatever the stream does
+HOLD_CYCLES = 4
+
+
 class DrainBound:
-    """Q of the window term, updated at the end of each cycle"""
+    """Q and the switch hold H of the window term, updated at the end of each cycle"""
 
     def __init__(self):
         self.value = 0
+        self.hold = False
+        self.since_switch = None
 
-    def update(self, all_sent, stalled, taken, build, settings):
+    def update(self, all_sent, stalled, accept, build, settings, switched=False):
+        """accept is None, or the frame and counter frame of the accept taken in the cycle"""
         if all_sent:
             self.value = 0
         elif not stalled:
             self.value = max(self.value - 1, 0)
-        if taken:
-            self.value = max(self.value, wait_bound(settings)) + event_bound(build, settings)
+        if accept is not None:
+            self.value = max(self.value, wait_bound(settings, *accept)) + event_bound(build, settings)
+
+        # Hold from the switch until the events accepted before it have left
+        if switched:
+            self.since_switch = 0
+        elif self.since_switch is not None:
+            self.since_switch += 1
+        if self.since_switch is not None and self.since_switch < HOLD_CYCLES:
+            self.hold = True
+        elif all_sent and accept is None:
+            self.hold = False
         return self.value
 
     def window_term(self, build, settings):
         if build.name == "formal":
             return False
-        return self.value + event_bound(build, settings) > deadline(build, settings)
+        return self.hold or self.value + event_bound(build, settings) > deadline(build, settings)

@@ -711,9 +711,23 @@ def test_full_load_event_size_and_stream_rate():
     large, small = BUILDS["large"], BUILDS["small"]
     assert (large.full_frame_words, small.full_frame_words, BUILDS["formal"].full_frame_words) == (38, 32, 29)
     assert (readout.event_words(large, 2, 2), readout.event_words(small, 2, 2)) == (213, 166)
-    assert (readout.frames_per_accept(large, 2, 2), readout.frames_per_accept(small, 2, 2)) == (107, 83)
-    assert readout.events_ahead_allowed(large, 1024, 8, 2, 2) == 9
+    assert (readout.frames_per_accept(large, 2, 2), readout.frames_per_accept(small, 2, 2)) == (109, 85)
+    assert readout.events_ahead_allowed(large, 1024, 8, 2, 2) == 8
+    assert readout.lone_header_cycles(1024, 8) == 2 * (1024 - 8) + 7
+
+
+def test_full_load_window_loss():
+    large = BUILDS["large"]
     assert not readout.lone_accept_complete(large, 1024, 8, 31, 31)
+
+    # Frames F + 26 to F + 31 of a 63-frame window are lost with an empty queue, F + 25 is kept
+    header = readout.lone_header_cycles(1024, 8)
+    kept = [k for k in range(63) if readout.frame_complete(large, header, 31, k)]
+    assert kept == list(range(57))
+
+    # Every accept that enters the queue is complete at LATENCY 128 with five frames
+    slowest = readout.lone_header_cycles(128, 8) + large.l1a_depth * readout.event_cycles(large, 2, 2, 5)
+    assert readout.window_complete(large, slowest, 2, 2)
 
 
 def test_busy_figures():
@@ -731,26 +745,82 @@ def test_busy_figures():
     for side, passes in ((12, True), (13, False)):
         s = readout_settings(1024, 8, side, side)
         assert (readout.event_bound(large, s) <= readout.deadline(large, s)) == passes
-    assert readout.wait_bound(readout_settings(16, 88, 2, 2)) == 2 * (2 + 30 + 88 - 16) + 16
-    assert readout.wait_bound(readout_settings(1024, 8, 2, 2)) == 0
     assert (readout.queue_level(large), readout.queue_level(BUILDS["formal"])) == (12, 1)
+
+
+def test_wait_bound_of_each_frame():
+    s = readout_settings(16, 88, 2, 2)
+    assert readout.wait_bound(s, 5000 - 16, 5000) == 2 * (2 + 30 + 88 - 16) + 16
+    assert readout.wait_bound(readout_settings(1024, 8, 2, 2), 5000 - 1024, 5000) == 0
+
+    # An accept ahead of the counter waits for frames not yet released
+    s = readout_settings(1024, 8, 2, 2)
+    assert readout.wait_bound(s, 5000 + 100, 5000) == 2 * (100 + 2 + 30 + 8) + 16
+    assert readout.wait_bound(s, 5000 - 47, 5000) == 2
+    assert readout.wait_bound(s, 5000 - 48, 5000) == 0
+
+    # F - X wraps at 16 bits, so the frame number may be the 16-bit one from the port
+    assert readout.frame_ahead(0xFFFF, 0x10005) == -6
+    assert readout.frame_ahead(5000 + 32767, 5000) == 32767
+    assert readout.frame_ahead(5000 + 32768, 5000) == -32768
+    assert readout.wait_bound(s, 5000 + 32768, 5000) == 0
 
 
 def test_drain_bound_steps():
     small = BUILDS["small"]
     s = readout_settings(16, 88, 2, 2)
-    rule_e, rule_r = readout.event_bound(small, s), readout.wait_bound(s)
+    newest = (5000 - 16, 5000)
+    rule_e, rule_r = readout.event_bound(small, s), readout.wait_bound(s, *newest)
     drain = readout.DrainBound()
-    assert drain.update(False, False, True, small, s) == rule_r + rule_e
-    assert drain.update(False, False, False, small, s) == rule_r + rule_e - 1
-    assert drain.update(False, True, False, small, s) == rule_r + rule_e - 1
-    assert drain.update(False, False, True, small, s) == rule_r + 2 * rule_e - 2
-    assert drain.update(True, False, False, small, s) == 0
-    assert drain.update(True, False, True, small, s) == rule_r + rule_e
+    assert drain.update(False, False, newest, small, s) == rule_r + rule_e
+    assert drain.update(False, False, None, small, s) == rule_r + rule_e - 1
+    assert drain.update(False, True, None, small, s) == rule_r + rule_e - 1
+    assert drain.update(False, False, newest, small, s) == rule_r + 2 * rule_e - 2
+    assert drain.update(True, False, None, small, s) == 0
+    assert drain.update(True, False, newest, small, s) == rule_r + rule_e
     drain.value = 1
-    drain.update(False, False, False, small, s)
-    drain.update(False, False, False, small, s)
+    drain.update(False, False, None, small, s)
+    drain.update(False, False, None, small, s)
     assert drain.value == 0
+
+    # Each accept brings the wait bound of its own frame
+    drain = readout.DrainBound()
+    oldest = (5000 - 16 - 512, 5000)
+    assert drain.update(False, False, oldest, small, s) == rule_e
+    ahead = (5000 + 40, 5000)
+    wait = 2 * (40 + 2 + 30 + 88) + 16
+    assert drain.update(False, False, ahead, small, s) == max(rule_e - 1, wait) + rule_e
+
+
+def test_switch_hold():
+    small = BUILDS["small"]
+    s = readout_settings(1024, 48, 2, 2)
+    drain = readout.DrainBound()
+    assert not drain.window_term(small, s)
+
+    # Set in the switch cycle and the three after it, even with nothing to send
+    drain.update(True, False, None, small, s, switched=True)
+    for _ in range(3):
+        assert drain.window_term(small, s)
+        drain.update(True, False, None, small, s)
+    assert drain.window_term(small, s)
+    drain.update(True, False, None, small, s)
+    assert not drain.window_term(small, s)
+
+    # Kept while an event accepted earlier is in progress or an accept is taken
+    drain = readout.DrainBound()
+    for _ in range(4):
+        drain.update(False, False, None, small, s, switched=not drain.hold)
+    drain.update(False, False, None, small, s)
+    assert drain.hold
+    drain.update(True, False, (5000 - 1024, 5000), small, s)
+    assert drain.hold
+    drain.update(True, False, None, small, s)
+    assert not drain.hold and not drain.window_term(small, s)
+
+    # The formal build has the queue term alone
+    drain.hold = True
+    assert not drain.window_term(BUILDS["formal"], s)
 
 
 def test_window_term_at_deadline():

@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from readout import HEADER_DELAY, RING_WRITE_DELAY  # noqa: E402
 from build import (  # noqa: E402
     BUILDS, CH_PER_LINK, COMMIT_HOLD, COMMIT_LEAD, KIND_SYNC, EVAL_OFFSET, ID_VALUE, RESET_PIN_DELAY, TRIG_BITS,
     WORD_READY_FRAMES, AmbiguousStimulus, cluster_record, cluster_seed_from_record, header_word,
@@ -37,6 +38,9 @@ SLOW_START = 8
 # Cycles by which the header may trail the fast estimate, and the margin of the full-load rule
 HEADER_SLACK = 0
 WINDOW_MARGIN = 4
+
+# Commit fields that change the window of an event
+READOUT_FIELDS = ("before", "after", "word_limit")
 
 
 @dataclass
@@ -168,6 +172,25 @@ class Model:
 
     def active_settings(self):
         return self.commits[-1].settings if self.commits else self.reset_settings
+
+    def readout_settings(self, cycle, start=False):
+        """Readout settings in force in a cycle, which switch at the block's write of frame C"""
+        chosen = self.reset_settings
+        for commit in self.commits:
+            switch = self.switch_cycle(commit)
+            if switch is None:
+                continue
+            switch += RING_WRITE_DELAY
+
+            # Leave open an event that starts near a switch of its window, because the block decides up
+            # to HEADER_DELAY cycles before its header
+            changed = any(getattr(commit.settings, name) != getattr(chosen, name) for name in READOUT_FIELDS)
+            if start and changed and cycle - 2 * HEADER_DELAY <= switch <= cycle + HEADER_DELAY:
+                raise AmbiguousStimulus(f"an event that starts in cycle {cycle} may or may not take the "
+                                        f"readout settings that switch in cycle {switch}")
+            if switch <= cycle:
+                chosen = commit.settings
+        return chosen
 
     def frame_cycle(self, frame, phase=0):
         return self.sync_cycle + 2 * (frame - self.sync_frame) + phase
@@ -627,7 +650,7 @@ class Model:
         if (fast is not None and self.event_ready(fast, cycle) and cycle > max(self.fast_free, fast.arrival)
                 and (seen is None or cycle >= seen[0])):
             if fast.words is None:
-                self.build_event(fast)
+                self.build_event(fast, cycle)
             fast.fast_start = cycle
             fast.fast_end = cycle + len(fast.words) - 1 if seen is None else seen[1]
             self.fast_free = fast.fast_end
@@ -655,7 +678,7 @@ class Model:
 
     # Served once the writer has written F + AFTER or a later frame, which a lowered ALIGN_DELAY can skip
     def event_ready(self, accept, cycle):
-        last = accept.frame + self.settings_for(accept.frame).after
+        last = accept.frame + self.readout_settings(cycle).after
         for frame in reversed(self.written_order):
             if frame < last:
                 break
@@ -663,10 +686,10 @@ class Model:
                 return True
         return False
 
-    def build_event(self, accept):
+    def build_event(self, accept, cycle):
         b = self.build
         frame = accept.frame
-        settings = self.settings_for(frame)
+        settings = self.readout_settings(cycle, start=True)
         records = []
         exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):

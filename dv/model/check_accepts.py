@@ -26,7 +26,6 @@ REPORT_LIMIT = 10
 TAKE_LEAD = 16
 
 
-
 @dataclass
 class Received:
     header: int
@@ -253,7 +252,7 @@ def expected_busy(build, model, taken, received, end):
     taken = [cycle for cycle, _ in taken]
     headers = [seen.header for seen in received] + [None] * (len(taken) - len(received))
     trailers = [seen.trailer for seen in received] + [None] * (len(taken) - len(received))
-    expected = {RESET_PIN_DELAY: (False, 0, 0, 0)}
+    expected = {RESET_PIN_DELAY: (False, 0, 0, False, 0)}
     latest_trailer = -1
     before = 0
     for cycle in range(RESET_PIN_DELAY, end):

@@ -173,12 +173,16 @@ class Model:
     def active_settings(self):
         return self.commits[-1].settings if self.commits else self.reset_settings
 
-    def readout_settings(self, cycle, start=False):
+    def readout_settings(self, cycle, frame, start=False):
         """Readout settings in force in a cycle, which switch at the block's write of frame C"""
         chosen = self.reset_settings
         for commit in self.commits:
             switch = self.switch_cycle(commit)
+
+            # Take a commit whose frame is never written, such as one made before sync, by frame
             if switch is None:
+                if commit.frame <= frame:
+                    chosen = commit.settings
                 continue
             switch += RING_WRITE_DELAY
 
@@ -678,7 +682,7 @@ class Model:
 
     # Served once the writer has written F + AFTER or a later frame, which a lowered ALIGN_DELAY can skip
     def event_ready(self, accept, cycle):
-        last = accept.frame + self.readout_settings(cycle).after
+        last = accept.frame + self.readout_settings(cycle, accept.frame).after
         for frame in reversed(self.written_order):
             if frame < last:
                 break
@@ -689,7 +693,7 @@ class Model:
     def build_event(self, accept, cycle):
         b = self.build
         frame = accept.frame
-        settings = self.readout_settings(cycle, start=True)
+        settings = self.readout_settings(cycle, frame, start=True)
         records = []
         exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):

@@ -39,22 +39,54 @@ COV_TOP_TESTS := $(filter-out long_run,$(COV_TOP_TESTS))
 COV_TOP_TESTS := $(filter-out $(patsubst top-%,%,$(filter top-%,$(KNOWN_FAILURES))),$(COV_TOP_TESTS))
 COV_UNITS := $(filter-out $(KNOWN_FAILURES),$(COV_UNITS))
 
+# Runs of make coverage. The set was chosen to reach the same cover points as every run and, within
+# half a percentage point, the same line and branch coverage. make coverage-all runs every scenario
+# and unit testbench and checks that this still holds. The scenarios left out run in make test.
+COV_SET_TOP_TESTS := apb_errors hodo_tables late_words latency_max pair_full_load pair_latency_edge \
+  realign_lower reset_pulse unit_registers
+COV_SET_UNITS := link_rx readout
+
+# Stop on a name that is neither a scenario nor a unit test
+COV_SET_UNKNOWN := $(filter-out $(TOP_TESTS),$(COV_SET_TOP_TESTS)) \
+  $(filter-out $(TEST_NAMES),$(COV_SET_UNITS))
+ifneq ($(strip $(COV_SET_UNKNOWN)),)
+$(error coverage.mk: unknown runs in the coverage set: $(COV_SET_UNKNOWN))
+endif
+
 COV_RTL := $(wildcard rtl/*.f rtl/*.sv rtl/macro_models/*.sv)
 COV_TOP_SOURCES := $(COV_RTL) $(wildcard dv/tb/*.sv dv/tb/*.f) $(COV_BINDS)
-COV_RUNS := $(foreach test,$(COV_TOP_TESTS),$(COV_DIR)/run/top-$(test)/coverage.dat) \
-  $(foreach unit,$(COV_UNITS),$(COV_DIR)/run/unit-$(unit)/coverage.dat)
+cov_runs = $(foreach test,$(1),$(COV_DIR)/run/top-$(test)/coverage.dat) \
+  $(foreach unit,$(2),$(COV_DIR)/run/unit-$(unit)/coverage.dat)
+COV_RUNS := $(call cov_runs,$(filter $(COV_TOP_TESTS),$(COV_SET_TOP_TESTS)), \
+  $(filter $(COV_UNITS),$(COV_SET_UNITS)))
+COV_ALL_RUNS := $(call cov_runs,$(COV_TOP_TESTS),$(COV_UNITS))
 
-.PHONY: coverage coverage-force
+.PHONY: coverage coverage-all coverage-force
 
 coverage: $(COV_DIR)/merged.dat
-	@echo "coverage: line and branch coverage of rtl/, limit $(COV_MIN)%"
+	@echo "coverage: line and branch coverage of rtl/ over the coverage set, limit $(COV_MIN)%"
 	$(PYTHON) $(COV_REPORT) --data $< --exclusions $(COV_EXCLUSIONS) --min $(COV_MIN) \
 	  --annotate $(COV_DIR)/annotate 2>&1 | tee $(COV_DIR)/report.txt
 
-# Merge every run, each of which left its data only when it passed
+# Run everything, report it, and check the coverage set against it
+coverage-all: $(COV_DIR)/all/merged.dat
+	@echo "coverage: line and branch coverage of rtl/ over every run, limit $(COV_MIN)%"
+	$(PYTHON) $(COV_REPORT) --data $< --exclusions $(COV_EXCLUSIONS) --min $(COV_MIN) \
+	  --annotate $(COV_DIR)/all/annotate 2>&1 | tee $(COV_DIR)/all/report.txt
+	@echo "coverage: checking the coverage set against every run"
+	$(PYTHON) dv/coverage/choose_runs.py --runs $(COV_DIR)/run --exclusions $(COV_EXCLUSIONS) \
+	  --check $(patsubst $(COV_DIR)/run/%/coverage.dat,%,$(COV_RUNS)) \
+	  2>&1 | tee $(COV_DIR)/all/check.txt
+
+# Merge the runs, each of which left its data only when it passed
 $(COV_DIR)/merged.dat: $(COV_RUNS)
 	@echo "coverage: merging $(words $(COV_RUNS)) runs"
 	verilator_coverage --write $@ $(COV_RUNS)
+
+$(COV_DIR)/all/merged.dat: $(COV_ALL_RUNS)
+	@echo "coverage: merging all $(words $(COV_ALL_RUNS)) runs"
+	@mkdir -p $(@D)
+	verilator_coverage --write $@ $(COV_ALL_RUNS)
 
 # Compile the top-level testbench once, with the cover points bound in
 $(COV_DIR)/top/sim: $(COV_TOP_SOURCES)

@@ -26,8 +26,8 @@ bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
-bounded: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_seed_check.sv --top tct_seed_check
-cover: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_seed_check.sv tct_seed_cover.sv --top tct_seed_check
+bounded: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_seed_proof_pkg.sv tct_seed_check.sv --top tct_seed_check
+cover: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_seed_proof_pkg.sv tct_seed_check.sv tct_seed_cover.sv --top tct_seed_check
 prep -top tct_seed_check
 
 [files]
@@ -36,5 +36,6 @@ prep -top tct_seed_check
 ../../../rtl/tct_seed_time.sv
 ../../../rtl/tct_seed_window.sv
 ../../../rtl/tct_seed.sv
+tct_seed_proof_pkg.sv
 tct_seed_check.sv
 tct_seed_cover.sv

@@ -2,6 +2,7 @@
 
 module tct_seed_check
   import tct_pkg::*;
+  import tct_seed_proof_pkg::*;
 #(
     parameter int LEVEL_W = 2
 ) (
@@ -171,26 +172,6 @@ module tct_seed_check
       kept_seed_r[seed_top]   <= {kept_seed_r[seed_top][KEEP-2:0], seed_map};
     end
   end
-
-  // Mark the 3x3 neighbourhood of a seed map, within the half
-  function automatic logic [HALF_XTALS-1:0] spread(input logic [HALF_XTALS-1:0] seeds);
-    logic [HALF_XTALS-1:0] area;
-    area = '0;
-    for (int col = 0; col < COLS; col++) begin
-      for (int row = 0; row < HALF_ROWS; row++) begin
-        for (int dc = -1; dc <= 1; dc++) begin
-          for (int dr = -1; dr <= 1; dr++) begin
-            if (col + dc >= 0 && col + dc < COLS && row + dr >= 0 && row + dr < HALF_ROWS) begin
-              if (seeds[(col+dc)*HALF_ROWS+row+dr]) begin
-                area[col*HALF_ROWS+row] = 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-    return area;
-  endfunction
 
   // Find seeds inside another seed's window
   always_comb begin

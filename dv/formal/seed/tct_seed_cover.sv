@@ -2,6 +2,7 @@
 
 module tct_seed_cover
   import tct_pkg::*;
+  import tct_seed_proof_pkg::*;
 (
     input logic                                                         i_clk,
     input logic                                                         started_r,
@@ -38,25 +39,6 @@ module tct_seed_cover
   logic [TOP_DELAY-1:0][HALF_XTALS-1:0] equal_same_r;
   frame_t last_distance;
   logic [HALF_XTALS-1:0] last_area;
-
-  function automatic logic [HALF_XTALS-1:0] spread(input logic [HALF_XTALS-1:0] seeds);
-    logic [HALF_XTALS-1:0] area;
-    area = '0;
-    for (int col = 0; col < COLS; col++) begin
-      for (int row = 0; row < HALF_ROWS; row++) begin
-        for (int dc = -1; dc <= 1; dc++) begin
-          for (int dr = -1; dr <= 1; dr++) begin
-            if (col + dc >= 0 && col + dc < COLS && row + dr >= 0 && row + dr < HALF_ROWS) begin
-              if (seeds[(col+dc)*HALF_ROWS+row+dr]) begin
-                area[col*HALF_ROWS+row] = 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-    return area;
-  endfunction
 
   // Take the candidate frame and the next one from the history at the top half evaluation
   // The candidate sits in one of the first five slots, and the next frame in the slot before it.

@@ -14,14 +14,12 @@ gate_case = $(GATE_CASE.$(1))
 .PHONY: gate gate-summary $(addprefix gate-,$(GATE_BUILDS)) $(addprefix gate-synth-,$(GATE_BUILDS))
 .PHONY: $(addprefix gate-run-,$(GATE_BUILDS))
 
-# Run every build to its end, then fail if any of them failed
+# Run every build to its end, in as many job slots as make is given, then fail if any of them failed
 gate:
-	@failed=""; \
-	for build in $(GATE_BUILDS); do \
-	  $(MAKE) --no-print-directory gate-$$build || failed="$$failed $$build"; \
-	done; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix gate-,$(GATE_BUILDS)) || status=1; \
 	$(MAKE) --no-print-directory gate-summary; \
-	if test -n "$$failed"; then echo "gate: failed:$$failed"; exit 1; fi; \
+	if test $$status -ne 0; then echo "gate: failed, see the lines above"; exit 1; fi; \
 	echo "gate: passed"
 
 gate-summary:

@@ -28,16 +28,17 @@ pnr_results = $(call pnr_flow_dir,$(1))/results/asap7/thame/base
 .PHONY: $(addprefix pnr-flow-,$(call pnr_names)) $(addprefix pnr-check-,$(call pnr_names))
 .PHONY: $(addprefix pnr-eqcheck-,$(call pnr_names))
 
-# Run every layout to its end, then the gate-level test, and fail at the end if any step failed
+# Run every layout and the gate-level test to their ends, in as many job slots as make is given,
+# and fail at the end if any step failed
 pnr:
-	@failed=""; \
-	for name in $(call pnr_names); do \
-	  $(MAKE) --no-print-directory pnr-$$name || failed="$$failed $$name"; \
-	done; \
-	$(MAKE) --no-print-directory gate || failed="$$failed gate"; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k pnr-steps || status=1; \
 	$(MAKE) --no-print-directory pnr-summary; \
-	if test -n "$$failed"; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	if test $$status -ne 0; then echo "pnr: failed, see the lines above"; exit 1; fi; \
 	echo "pnr: passed"
+
+.PHONY: pnr-steps
+pnr-steps: $(addprefix pnr-,$(call pnr_names)) gate
 
 pnr-layouts: $(addprefix pnr-check-,$(call pnr_names))
 

@@ -66,14 +66,16 @@ $(addprefix pnr-synth-,$(call pnr_names)): pnr-synth-%:
 	  $(PNR_DIR)/$*/synth $(call pnr_field,$*,4) $(PNR_THREADS) 2>&1 | tee $(PNR_DIR)/$*/synth/synth.log
 	@test -f $(PNR_DIR)/$*/synth/$(call pnr_field,$*,3).v || { echo "pnr $*: no netlist"; exit 1; }
 
-# Place and route under the stock flow, from the synthesized netlist
+# Place and route under the stock flow, from the synthesized netlist. The flow runs its stages one
+# after another, without the job slots or -k of an outer make, because its stages are not safe to
+# run in parallel.
 $(addprefix pnr-flow-,$(call pnr_names)): pnr-flow-%: pnr-synth-%
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
 	@macros="$$({ grep -Eow '$(PNR_MACRO_PATTERN)' $(PNR_DIR)/$*/synth/$(call pnr_field,$*,3).v || true; } | sort -u | tr '\n' ' ')"; \
 	echo "pnr $*: laying out $(call pnr_field,$*,3), macros: $${macros:-none}"; \
 	cd $(PNR_DIR)/$*/flow && \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
+	MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
 	  WORK_HOME=$(call pnr_flow_dir,$*) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_THREADS) \
 	  PNR_TOP=$(call pnr_field,$*,3) PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(call pnr_field,$*,3).v \
 	  PNR_MACROS="$$macros" PNR_UTILIZATION=$(call pnr_field,$*,5) > flow.log 2>&1 || { tail -40 flow.log; echo "pnr $*: the flow failed, log in $(PNR_DIR)/$*/flow/flow.log"; exit 1; }

@@ -1128,14 +1128,18 @@ every ``P``-th of them, starting with the ``P``-th after reset or after the
 last commit. Every commit clears every prescaler count at frame ``C``.
 
 A trigger source of frame ``F`` must arrive no later than cycle ``T_(F+29)``,
-which is ``T_F + 58``. The word of frame ``F`` is formed from the sources in
-cycle ``T_(F+30)``, which is ``T_F + 60``, phase 0 of counter frame
+which is ``T_F + 58`` while ``ALIGN_DELAY`` is unchanged. The word of frame ``F``
+is formed from the sources in cycle ``T_(F+30)``, which is then ``T_F + 60``,
+phase 0 of counter frame
 ``F + ALIGN_DELAY + 30`` and 52 cycles after frame ``F+4`` is released. When
 ``LATENCY >= ALIGN_DELAY + 31`` the word leaves in phase 0 of counter frame
 ``F + LATENCY``. Otherwise it leaves in phase 1 of counter frame
-``F + ALIGN_DELAY + 31`` with ``o_trig_late`` set, and is counted as late. With ``ALIGN_DELAY`` at most 88 and ``LATENCY`` at least 128,
-no word is late. ``LATENCY`` takes 16 to 1,024, and values below 128 are for
-tests. Late words are counted when they leave.
+``F + ALIGN_DELAY + 31`` with ``o_trig_late`` set, and is counted as late.
+In these rules ``ALIGN_DELAY`` is the value under which frame ``F + 30`` is
+released, except around a lowered value (see below). With ``ALIGN_DELAY`` at
+most 88 and ``LATENCY`` at least 128, no word is late. ``LATENCY`` takes 16 to
+1,024, and values below 128 are for tests. Late words are counted when they
+leave.
 
 A commit that lowers ``ALIGN_DELAY`` passes over frame ``F + 30``, or releases
 it before ``T_F + 60``, for each of the last 30 frames released before the
@@ -1150,17 +1154,69 @@ one frame later, in cycle ``T_(F+30)``. For example, with ``C`` = 1394,
 1394 leaves in phase 1 of counter frame 1473 and that of frame 1435 in phase 1
 of counter frame 1474.
 
+A commit that raises ``ALIGN_DELAY`` from ``D`` to ``D'`` pauses release for
+``D' - D`` frame periods after frame ``C``. The word of every frame is still
+formed at the release of frame ``F + 30``, so the words of frames ``C - 29`` to
+``C`` are formed ``2 * (D' - D)`` cycles later than on the old schedule, in phase
+0 of counter frame ``F + D' + 30``. For these frames ``D'`` decides whether the
+word is late and when a late word leaves, as it does for the frames released
+after the change. No frame is passed over, so every frame keeps its word, and
+no word is dropped. With ``L`` the ``LATENCY`` before the commit and ``L'`` the
+one after it, the words leave as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame ``F``
+     - Word formed in phase 0 of counter frame
+     - On time, in phase 0 of ``F + LATENCY``, when
+     - Otherwise late, in phase 1 of counter frame
+   * - ``C - 30`` and earlier
+     - ``F + D + 30``
+     - ``L >= D + 31``
+     - ``F + D + 31``
+   * - ``C - 29`` to ``C - 1``
+     - ``F + D' + 30``
+     - ``L >= D' + 31``
+     - ``F + D' + 31``
+   * - ``C`` and later
+     - ``F + D' + 30``
+     - ``L' >= D' + 31``
+     - ``F + D' + 31``
+
+Every late word sets ``o_trig_late`` and is counted in ``TRIG_LATE_COUNT`` when it
+leaves. A raise never makes two words due in one cycle, because on-time words
+leave in phase 0, at most one per counter frame, and late words leave in phase 1
+of a counter frame that grows with ``F``. When ``D + 31 <= L < D' + 31``, the
+words of frames ``C - 29`` to ``C - 1`` leave late, and counter frames
+``C + L - 29`` to ``C + D' + 1`` carry no word. When ``L >= D' + 31`` they all
+leave on time. For example, with ``C`` = 1394, ``ALIGN_DELAY`` raised from 8 to
+48 and ``LATENCY`` 39, the word of frame 1364 is formed in counter frame 1402
+and leaves on time in phase 0 of counter frame 1403. The word of frame 1365 is
+formed in counter frame 1443 and leaves late in phase 1 of counter frame 1444,
+and that of frame 1394 in phase 1 of counter frame 1473. Counter frames 1404 to
+1443 carry no word, and every later word is late. With ``LATENCY`` 79 the same
+words leave on time in phase 0 of counter frames 1443, 1444 and 1473.
+
 A commit that changes ``LATENCY`` applies the new value to the words of frames
 ``C`` and later. One word can leave per frame, so when the value is lowered, the
-words of frames before ``C`` that are due at or after counter frame
-``C + LATENCY`` are dropped and not counted. When it is raised, no on-time word
-leaves in the counter frames between.
+on-time words of frames before ``C`` that are due at or after counter frame
+``C + LATENCY`` are dropped and not counted. Late words are never dropped. When
+the value is raised, no on-time word leaves in the counter frames between.
 
-A word leaves only while ``CTRL.TRIG_OUT_EN`` is 1 in that cycle. Every released
-frame has a word, and frames before the first released frame have none. Two
-32-bit scalers per bit count the frames with the mapped source set (before the
-prescaler) and the words with the bit set (after it), whether or not the word
-leaves.
+Every released frame has a word, and frames before the first released frame
+have none. Two 32-bit scalers per bit count the frames with the mapped source
+set (before the prescaler) and the words with the bit set (after it), whether
+or not the word leaves.
+
+A word leaves only while ``CTRL.TRIG_OUT_EN`` is 1 in that cycle. A word due in a
+cycle in which it is 0 does not leave and is counted neither in
+``TRIG_SENT_COUNT`` nor in ``TRIG_LATE_COUNT``. After a commit that changes
+``ALIGN_DELAY`` or ``LATENCY``, ``TRIG_OUT_EN`` can be set again in any cycle
+after the access phase of the ``COMMIT`` write, before or after the commit takes
+effect. No later cycle is needed, because the unit forms and schedules every word
+whether or not the port is enabled, and the enable only gates the port. The
+words due before it is set again are the only ones lost.
 
 Records
 -------
@@ -2024,6 +2080,8 @@ value, is refused. A commit request before the block has taken its frame sync is
 refused too. ``REFUSED`` and the commit-refused interrupt bit are set, and
 nothing changes. A new ``ALIGN_DELAY`` takes effect from the release after
 frame ``C``, and a new ``LATENCY`` for the words of frames ``C`` and later.
+Only the request is checked, so software can set ``TRIG_OUT_EN`` again in the
+next transfer. "Trigger word" gives the words that leave around the change.
 
 Monitoring
 ~~~~~~~~~~

@@ -372,7 +372,9 @@ module tct_trig_out
     end
   end
 
-  // Send late when the latency is shorter than the word-ready time of the frame's own release
+  // Send late when the latency is shorter than the word-ready time. Outside a lowered jump the
+  // delay in force at the release of F + 30 decides, so after a raise the last 30 frames before
+  // the pause take the new delay, because their words are formed after it.
   assign word_delay = before_jump ? old_delay : i_align_delay;
   assign late = latency_use < (LATENCY_W'(word_delay) + LATENCY_W'(LATE_MARGIN));
 
@@ -593,6 +595,17 @@ module tct_trig_out
 
   a_late_on_schedule :
   assert property (exists && late |-> on_schedule);
+
+  // Outside a lowered jump the word of F is formed in counter frame F + ALIGN_DELAY + 30, also
+  // for the frames whose release of F + 30 a raise has paused
+  a_formed_at_release :
+  assert property (exists && !before_jump |-> !i_phase && (i_frame == ptr_r + FRAME_W'(
+      i_align_delay
+  ) + FRAME_W'(WORD_READY_FRAMES)));
+
+  // An on-time word is formed before the counter frame in which it is due
+  a_ontime_formed_before_due :
+  assert property (exists && !late |-> frame_after(ptr_r + FRAME_W'(latency_use), i_frame));
 
   a_lag_bounded :
   assert property (started_r |-> !frame_reached(last_lag, FRAME_W'(ACC_FRAMES - 1)));

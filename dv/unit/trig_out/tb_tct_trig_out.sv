@@ -9,6 +9,9 @@ module tb_tct_trig_out;
   localparam int QUIET_FRAMES = 8;
   localparam int MC_DELAY = 5;
 
+  // ALIGN_DELAY and the frames it is raised by
+  localparam int RAISE_STEPS[3][2] = '{'{48, 1}, '{40, 8}, '{ALIGN_DELAY_MIN, 40}};
+
   // Pairs arrive in the cycle of the release of frame F + 29, the latest that trig_out takes
   localparam int PAIR_DELAY = 2 * (WORD_READY_FRAMES - 1 - EVAL_OFFSET);
 
@@ -111,6 +114,13 @@ module tb_tct_trig_out;
   logic first_word_seen = 1'b0;
   frame_t first_word_frame = '0;
   frame_t last_commit_frame = '0;
+  logic raise_request = 1'b0;
+  int raise_value = 0;
+  longint raise_cycle = -1;
+  int exit_count[frame_t];
+  logic exit_late[frame_t];
+  frame_t exit_counter[frame_t];
+  logic exit_phase[frame_t];
 
   // Late, sent, a gap in the map, other units and the last raw scaler
   logic [APB_ADDR_W-1:0] mon_addr_list[6] = '{
@@ -338,6 +348,12 @@ module tb_tct_trig_out;
       phase = 1'b1;
     end
 
+    // Take a raised delay in the cycle after the release of C, as the time base does
+    if (cycle == raise_cycle) begin
+      align_delay = ALIGN_W'(raise_value);
+      raise_cycle = -1;
+    end
+
     // Commit window
     if (commit_pending && cycle == pending_clear_cycle) begin
       commit_pending = 1'b0;
@@ -379,6 +395,10 @@ module tb_tct_trig_out;
       rel_valid = 1'b1;
       rel_frame = next_release;
       on_release(next_release);
+      if (raise_request && commit_pending && next_release == commit_frame) begin
+        raise_cycle   = cycle + 1;
+        raise_request = 1'b0;
+      end
       next_release++;
     end
 
@@ -448,7 +468,13 @@ module tb_tct_trig_out;
             expect_word,
             expect_word ? word.frame : frame_t'(0)
             ));
-      if (trig_valid) model.live.sent++;
+      if (trig_valid) begin
+        model.live.sent++;
+        exit_count[trig_frame] = exit_count.exists(trig_frame) ? exit_count[trig_frame] + 1 : 1;
+        exit_late[trig_frame] = trig_late;
+        exit_counter[trig_frame] = counter;
+        exit_phase[trig_frame] = phase;
+      end
       if (trig_valid && expect_word) begin
         check(trig_frame == word.frame && trig_word == word.word && trig_late == word.late,
               $sformatf(
@@ -524,6 +550,12 @@ module tb_tct_trig_out;
     released.delete();
     expected.delete();
     ambiguous.delete();
+    exit_count.delete();
+    exit_late.delete();
+    exit_counter.delete();
+    exit_phase.delete();
+    raise_request = 1'b0;
+    raise_cycle = -1;
     first_word_seen = 1'b0;
     run_cycles(RESET_CYCLES);
     rst_n = 1'b1;
@@ -817,6 +849,100 @@ module tb_tct_trig_out;
     report("align drop");
   endtask
 
+  // Raise ALIGN_DELAY by a commit that sets LATENCY from old_latency to new_latency. Every frame
+  // from C - 40 to C + 40 must leave exactly once, at the cycle that the realignment rule gives.
+  task automatic test_align_raise(int old_delay, int raise_by, int old_latency, int new_latency);
+    int     new_delay;
+    int     late_count;
+    int     wrong;
+    frame_t first_late;
+    frame_t last_late;
+    int     first_offset;
+    int     last_offset;
+    string  late_range;
+    new_delay = old_delay + raise_by;
+    do_reset();
+    align_delay  = ALIGN_W'(old_delay);
+    single_delay = (old_delay % 2 == 0) ? 11 : 6;
+    out_enable   = 1'b0;
+    run_cycles(5);
+    do_sync(frame_t'(4000 + 7 * raise_by));
+    run_frames(10);
+
+    // Hold the output while words at the reset latency and the old one fall due together
+    commit(random_trig(), old_latency, 1'b0);
+    run_until(frame_t'(last_commit_frame + 260));
+    out_enable = 1'b1;
+    run_frames(40);
+
+    // Commit the raise with the output held for the request cycle only
+    raise_value   = new_delay;
+    raise_request = 1'b1;
+    commit(random_trig(), new_latency, 1'b1);
+    run_frames(new_delay + new_latency + 80);
+
+    // Check every word of the frames around C against the rule
+    late_count = 0;
+    wrong = 0;
+    first_late = '0;
+    last_late = '0;
+    for (int offset = -40; offset <= 40; offset++) begin
+      frame_t frame;
+      int     latency;
+      int     delay;
+      logic   late;
+      frame_t leave;
+      int     count;
+      logic   seen_late;
+      frame_t seen_counter;
+      logic   seen_phase;
+      frame = frame_t'(int'(last_commit_frame) + offset);
+      latency = (offset < 0) ? old_latency : new_latency;
+      delay = (offset <= -WORD_READY_FRAMES) ? old_delay : new_delay;
+      late = latency < delay + WORD_READY_FRAMES + 1;
+      leave = late ? frame_t'(frame + delay + WORD_READY_FRAMES + 1) : frame_t'(frame + latency);
+      count = 0;
+      seen_late = 1'b0;
+      seen_counter = '0;
+      seen_phase = 1'b0;
+      if (exit_count.exists(frame)) begin
+        count = exit_count[frame];
+        seen_late = exit_late[frame];
+        seen_counter = exit_counter[frame];
+        seen_phase = exit_phase[frame];
+      end
+      if (count != 1 || seen_late != late || seen_counter != leave || seen_phase != late) begin
+        wrong++;
+      end
+      check(count == 1 && seen_late == late && seen_counter == leave && seen_phase == late,
+            $sformatf(
+            "raise to %0d: frame C%+0d left %0d times, late %0d in %0d.%0d, expected late %0d in %0d.%0d",
+            new_delay,
+            offset,
+            count,
+            seen_late,
+            seen_counter,
+            seen_phase,
+            late,
+            leave,
+            late
+            ));
+      if (late) begin
+        if (late_count == 0) first_late = frame;
+        last_late = frame;
+        late_count++;
+      end
+    end
+    first_offset = int'(signed'(frame_t'(first_late - last_commit_frame)));
+    last_offset = int'(signed'(frame_t'(last_late - last_commit_frame)));
+    late_range = (late_count == 0) ? "none late" :
+        $sformatf("%0d late from C%+0d to C%+0d", late_count, first_offset, last_offset);
+    $display("raise %0d to %0d at LATENCY %0d then %0d: C %0d, %s, %0d wrong", old_delay,
+             new_delay, old_latency, new_latency, last_commit_frame, late_range, wrong);
+    read_scalers(1'b0);
+    report($sformatf("align raise %0d to %0d", old_delay, new_delay));
+  endtask
+
   initial begin
     int unsigned seed;
     // The simulator seed applies unless +seed=N is given
@@ -837,6 +963,18 @@ module tb_tct_trig_out;
     test_late(ALIGN_DELAY_MIN);
     test_late(ALIGN_DELAY_MAX);
     test_align_drop();
+    foreach (RAISE_STEPS[index]) begin
+      int old_delay;
+      int new_delay;
+      old_delay = RAISE_STEPS[index][0];
+      new_delay = old_delay + RAISE_STEPS[index][1];
+      test_align_raise(old_delay, RAISE_STEPS[index][1], old_delay + WORD_READY_FRAMES + 1,
+                       old_delay + WORD_READY_FRAMES + 1);
+      test_align_raise(old_delay, RAISE_STEPS[index][1], new_delay + WORD_READY_FRAMES + 1,
+                       new_delay + WORD_READY_FRAMES + 1);
+    end
+    test_align_raise(ALIGN_DELAY_MIN, 40, ALIGN_DELAY_MIN + WORD_READY_FRAMES + 1,
+                     ALIGN_DELAY_MIN + 40 + WORD_READY_FRAMES + 1);
     run_frames(100);
 
     $display("%0d passed, %0d failed", passed, failed);

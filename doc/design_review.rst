@@ -12,7 +12,8 @@ Rows 20 to 28 come from a review of the same kind of the change to the reset
 distribution, the position records and the pair arithmetic. Rows 29 onward come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL.
+specification, and no RTL. Row 34 comes from no review. It was listed among the
+known issues of the README until it was specified.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -337,3 +338,22 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        the deadline is negative at every setting.
      - ``test-top-full_load_window_loss`` (the bound),
        ``test-top-busy_full_load_latency_max`` (the accept rate)
+   * - 34
+     - A commit raises ``ALIGN_DELAY`` from 8 to 48 at ``LATENCY`` 39. Releases
+       pause for 40 frame periods, so the words of frames ``C - 29`` to ``C`` are
+       formed 80 cycles after ``T_F + 60``. Read with the value under which frame
+       ``F`` was released, the specification made these words due in phase 0 of
+       counter frame ``F + 39``, before they are formed, so each was lost without
+       a count, and the reference model expects no word for them. When the
+       output could be enabled again after such a commit was not specified
+       either.
+     - Medium
+     - Specified from the RTL, which was not changed. The value under which
+       frame ``F + 30`` is released decides, so these words leave late in phase 1
+       of counter frame ``F + 79`` and are counted, and they leave on time at
+       ``LATENCY`` 79 or more. ``TRIG_OUT_EN`` can be set again in any cycle
+       after the ``COMMIT`` write. Two assertions of the unit check the
+       formation cycle and that an on-time word is formed before it is due.
+     - ``test-trig_out`` (raises of 1, 8 and 40 frames at ``LATENCY`` of the old
+       and the new ``ALIGN_DELAY + 31``, every word of frames ``C - 40`` to
+       ``C + 40`` checked at its cycle)

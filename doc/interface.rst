@@ -1161,8 +1161,8 @@ formed at the release of frame ``F + 30``, so the words of frames ``C - 29`` to
 0 of counter frame ``F + D' + 30``. For these frames ``D'`` decides whether the
 word is late and when a late word leaves, as it does for the frames released
 after the change. No frame is passed over, so every frame keeps its word, and
-no word is dropped. With ``L`` the ``LATENCY`` before the commit and ``L'`` the
-one after it, the words leave as follows:
+the raise itself drops no word. With ``L`` the ``LATENCY`` before the commit and
+``L'`` the one after it, the words leave as follows:
 
 .. list-table::
    :header-rows: 1

@@ -355,5 +355,6 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        after the ``COMMIT`` write. Two assertions of the unit check the
        formation cycle and that an on-time word is formed before it is due.
      - ``test-trig_out`` (raises of 1, 8 and 40 frames at ``LATENCY`` of the old
-       and the new ``ALIGN_DELAY + 31``, every word of frames ``C - 40`` to
-       ``C + 40`` checked at its cycle)
+       and the new ``ALIGN_DELAY + 31``, and one that lowers ``LATENCY`` to 16 in
+       the same commit, every word of frames ``C - 40`` to ``C + 40`` checked at
+       its cycle)

@@ -975,6 +975,9 @@ module tb_tct_trig_out;
     end
     test_align_raise(ALIGN_DELAY_MIN, 40, ALIGN_DELAY_MIN + WORD_READY_FRAMES + 1,
                      ALIGN_DELAY_MIN + 40 + WORD_READY_FRAMES + 1);
+
+    // Late words of frames before C still leave when the same commit lowers LATENCY
+    test_align_raise(ALIGN_DELAY_MIN, 40, ALIGN_DELAY_MIN + WORD_READY_FRAMES + 1, LATENCY_MIN);
     run_frames(100);
 
     $display("%0d passed, %0d failed", passed, failed);

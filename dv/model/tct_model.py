@@ -475,7 +475,7 @@ class Model:
 
         # Trigger word with prescale
         word = 0
-        delay = self.settings_for(frame, strict=True).align_delay
+        delay = self.word_delay(frame)
         ready = self.frame_cycle(frame + delay + WORD_READY_FRAMES, 1)
         for source, value in enumerate(sources):
             if value:
@@ -498,7 +498,19 @@ class Model:
             leave, late = self.frame_cycle(frame + latency, 0), 0
         else:
             leave, late = self.frame_cycle(frame + delay + WORD_READY_FRAMES + 1, 1), 1
+        if leave <= cycle:
+            raise AssertionError(f"the word of frame {frame} falls due in cycle {leave}, before it is formed")
         self.trig_schedule.setdefault(leave, []).append((frame, word, late))
+
+    def word_delay(self, frame):
+        """ALIGN_DELAY that times the word of a frame
+
+        This is the value under which frame F + 30 is released, except that a lowered value leaves the words
+        of the frames released before the change on the old schedule.
+        """
+        released = self.settings_for(frame, strict=True).align_delay
+        forming = self.settings_for(frame + WORD_READY_FRAMES, strict=True).align_delay
+        return max(released, forming)
 
     # Position, hodoscope, pair, multiplicity and calibration units
     def reset_units(self):
@@ -594,14 +606,12 @@ class Model:
 
     # Trigger word port
     def send_words(self, cycle):
-        words = self.trig_schedule.pop(cycle, [])
+        words = [w for w in self.trig_schedule.pop(cycle, []) if w[2] or not self.superseded(w[0], cycle)]
         if not words or not self.trig_out_en:
             return
         if len(words) > 1:
             raise AmbiguousStimulus(f"two trigger words are due in cycle {cycle}")
         frame, word, late = words[0]
-        if not late and self.superseded(frame, cycle):
-            return
         self.trig_words.append((cycle, frame & 0xFFFF, word, late))
         self.counters.add(regs.TRIG_SENT_COUNT, cycle)
         if late:

@@ -850,3 +850,137 @@ def test_lossy_event_comparison():
     assert compare_event(small, event, unflagged) is not None
     wrong = cut[:3] + [records[9]] + cut[4:]
     assert compare_event(small, event, wrong) is not None
+
+
+# Trigger words around a raise of ALIGN_DELAY
+WORD_SYNC_CYCLE = 40
+WORD_SYNC_FRAME = 1000
+RESET_ALIGN_DELAY = 48
+RESET_LATENCY = 256
+
+
+def counter_cycle(frame, phase=0):
+    return WORD_SYNC_CYCLE + 2 * (frame - WORD_SYNC_FRAME) + phase
+
+
+def counter_of(cycle):
+    return WORD_SYNC_FRAME + (cycle - WORD_SYNC_CYCLE) // 2
+
+
+def run_raise(delay, new_delay, latency, raise_access, enable, stop):
+    """Commit ALIGN_DELAY and LATENCY after sync, raise ALIGN_DELAY by a COMMIT accessed in raise_access, and
+    hold TRIG_OUT_EN at 1 from cycle enable to cycle stop - 1
+
+    Every link sends one empty record per frame, so the run ends with no counter in doubt.
+    """
+    first_commit = WORD_SYNC_FRAME + 72
+    raise_commit = counter_of(raise_access) - delay + 1 + 72
+    stim = Stimulus(cycles=stop + 60)
+    stim.sync = [(WORD_SYNC_CYCLE, WORD_SYNC_FRAME)]
+    stim.apb = [Transfer(10, True, regs.ALIGN_DELAY, delay), Transfer(13, True, regs.LATENCY, latency),
+                Transfer(45, True, regs.COMMIT, 1),
+                Transfer(raise_access - 4, True, regs.ALIGN_DELAY, new_delay),
+                Transfer(raise_access - 1, True, regs.COMMIT, 1),
+                Transfer(enable - 2, True, regs.CTRL, 1), Transfer(stop - 2, True, regs.CTRL, 0)]
+    stim.apb.sort(key=lambda transfer: transfer.cycle)
+
+    def release_delay(frame):
+        if frame <= first_commit:
+            return RESET_ALIGN_DELAY
+        return delay if frame <= raise_commit else new_delay
+
+    for link in range(BUILDS["small"].num_links):
+        stim.links.append((45, link, link_record(WORD_SYNC_FRAME, 3, 0, 0, WORD_SYNC_FRAME)))
+        free = 46
+        for frame in range(WORD_SYNC_FRAME, counter_of(stim.cycles) + 20):
+            cycle = max(free, counter_cycle(frame + release_delay(frame)) - 40)
+            stim.links.append((cycle, link, link_record(frame, 1, 1, 0, 0)))
+            free = cycle + 1
+    stim.links.sort(key=lambda item: (item[0], item[1]))
+    model = run_model("small", stim, verbose=False)
+    assert [commit.frame for commit in model.commits] == [first_commit, raise_commit]
+    words = [(cycle, frame, late) for cycle, frame, _, late in model.trig_words]
+    return model, words, raise_commit
+
+
+def spec_word(frame, delay, new_delay, latency, raise_commit):
+    """Cycle and lateness of a word after the LATENCY commit, from the table of the raise"""
+    used = delay if frame <= raise_commit - 30 else new_delay
+    if latency >= used + 31:
+        return counter_cycle(frame + latency), 0
+    return counter_cycle(frame + used + 31, 1), 1
+
+
+def expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop):
+    first_commit = WORD_SYNC_FRAME + 72
+    words = []
+    for frame in range(WORD_SYNC_FRAME, counter_of(stop) + 1):
+        if frame < first_commit:
+            # Words of the reset LATENCY due from C + LATENCY on are dropped by the lowered value
+            if frame + RESET_LATENCY >= first_commit + latency:
+                continue
+            cycle, late = counter_cycle(frame + RESET_LATENCY), 0
+        else:
+            cycle, late = spec_word(frame, delay, new_delay, latency, raise_commit)
+        if enable <= cycle < stop:
+            words.append((cycle, frame, late))
+    return sorted(words)
+
+
+# Access phase of the raising COMMIT, a phase 1 after PENDING of the first commit has cleared
+RAISE_ACCESS = 401
+
+
+@pytest.mark.parametrize("steps, latency_rule, enable_at", [
+    (1, "old", "request"), (8, "old", "request"), (40, "old", "request"), (1, "new", "request"),
+    (8, "new", "request"), (40, "new", "request"), (8, "old", "effect"), (8, "new", "effect")])
+def test_words_around_raise(steps, latency_rule, enable_at):
+    delay = RESET_ALIGN_DELAY
+    new_delay = delay + steps
+    latency = (delay if latency_rule == "old" else new_delay) + 31
+    raise_commit = counter_of(RAISE_ACCESS) - delay + 1 + 72
+    if enable_at == "request":
+        enable = RAISE_ACCESS + 3
+    else:
+        enable = counter_cycle(raise_commit + 1 + new_delay) + 1
+    stop = counter_cycle(raise_commit + 40 + new_delay + 31) + 1
+    model, words, _ = run_raise(delay, new_delay, latency, RAISE_ACCESS, enable, stop)
+    expected = expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop)
+    assert len({cycle for cycle, _, _ in expected}) == len(expected)
+    assert words == expected
+    late = sum(late for _, _, late in expected)
+    assert model.final_counters[regs.TRIG_LATE_COUNT] == late
+    assert model.final_counters[regs.TRIG_SENT_COUNT] == len(expected)
+
+    # Words of C - 30 and earlier keep the old schedule, and the frames after it take the new one
+    frames = {frame: (cycle, late) for cycle, frame, late in words}
+    if enable_at == "request":
+        assert frames[raise_commit - 30] == (counter_cycle(raise_commit - 30 + latency), 0)
+    if latency_rule == "old":
+        quiet = range(counter_cycle(raise_commit + latency - 29), counter_cycle(raise_commit + new_delay + 2))
+        assert not [cycle for cycle, _, _ in words if cycle in quiet]
+        assert all(late for _, frame, late in words if frame > raise_commit - 30)
+    else:
+        assert not any(late for _, _, late in words)
+
+
+def test_words_of_raise_example():
+    # C = 1394, ALIGN_DELAY raised from 8 to 48, at LATENCY 39 and 79
+    access = counter_cycle(1394 - 72 - 1 + 8, 1)
+    enable = access + 3
+    stop = counter_cycle(1480)
+    for latency in (39, 79):
+        _, words, raise_commit = run_raise(8, 48, latency, access, enable, stop)
+        assert raise_commit == 1394
+        frames = {frame: (cycle, late) for cycle, frame, late in words}
+        if latency == 39:
+            assert frames[1364] == (counter_cycle(1403), 0)
+            assert frames[1365] == (counter_cycle(1444, 1), 1)
+            assert frames[1394] == (counter_cycle(1473, 1), 1)
+            assert not [c for c, _, _ in words if counter_cycle(1404) <= c < counter_cycle(1444)]
+            assert all(late for frame, (_, late) in frames.items() if frame > 1364)
+        else:
+            assert frames[1364] == (counter_cycle(1443), 0)
+            assert frames[1365] == (counter_cycle(1444), 0)
+            assert frames[1394] == (counter_cycle(1473), 0)
+            assert not any(late for _, _, late in words)

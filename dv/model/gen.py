@@ -102,6 +102,8 @@ class Generator:
         self.pending_until = 0
         self.commits = []
         self.delay_changes = []
+        self.latency_changes = []
+        self.word_checks = []
         self.physics = []
         self.quiet_frames = set()
         self.sync_cycle = SYNC_CYCLE
@@ -248,6 +250,7 @@ class Generator:
         self.delay_changes.append((block_sync_frame - 1, 48))
         commit_frame = self.commit(block_sync_frame)
         self.delay_changes.append((commit_frame, self.case["align_delay"]))
+        self.latency_changes.append((commit_frame - 1, self.case["latency"]))
 
         # Enable the trigger port once words of the old latency have left
         latency = self.case["latency"]
@@ -265,7 +268,7 @@ class Generator:
                  f"physics from frame {physics_start}")
         return physics_start
 
-    def commit(self, block_sync_frame, at=None):
+    def commit(self, block_sync_frame, at=None, status=True):
         """Write COMMIT in a phase 1 access and return the commit frame"""
         self.next_apb = max(self.next_apb, self.pending_until + 2)
         access = self.write(regs.COMMIT, 1, phase=1, at=at).cycle + 1
@@ -275,7 +278,8 @@ class Generator:
             released_up_to += 1
         frame = released_up_to + COMMIT_LEAD
         self.pending_until = self.release_cycle(frame + COMMIT_HOLD)
-        self.read(regs.COMMIT_STATUS)
+        if status:
+            self.read(regs.COMMIT_STATUS)
         self.commits.append((access, frame))
         return frame
 
@@ -641,21 +645,74 @@ class Generator:
         self.quiet_frames.update(range(frame - window, frame + window + 1))
 
     def directed_realign(self, item, frame):
-        """ALIGN_DELAY changed with the trigger port off, C near the given frame"""
+        """ALIGN_DELAY, and LATENCY when given, changed with the trigger port off, C near the given frame"""
         value = item["align_delay"]
         delay = self.release_delay(frame)
+        latency = item.get("latency", self.latency_at(frame))
+        enable = item.get("enable", "done")
+        transfers = 6 if "latency" in item else 4
         self.next_apb = max(self.next_apb, self.pending_until + 2,
-                            self.cycle_of(frame - COMMIT_LEAD + delay - 1) - 4 * APB_SPACING)
-        self.write(regs.CTRL, 0, phase=1)
+                            self.cycle_of(frame - COMMIT_LEAD + delay - 1) - transfers * APB_SPACING)
+        self.write(regs.CTRL, 0, phase=self.quiet_phase(self.next_apb))
         self.write(regs.ALIGN_DELAY, value)
         self.read(regs.ALIGN_DELAY)
-        commit_frame = self.commit(self.block_sync_frame)
+        if "latency" in item:
+            self.write(regs.LATENCY, latency)
+            self.read(regs.LATENCY)
+        commit_frame = self.commit(self.block_sync_frame, status=enable == "done")
+        old_schedule_hold = self.pending_until
         self.delay_changes.append((commit_frame, value))
-        self.log(f"ALIGN_DELAY {delay} to {value} at commit frame {commit_frame}")
-        self.next_apb = max(self.next_apb, self.pending_until + 2)
-        self.read(regs.COMMIT_STATUS)
-        self.read(regs.FRAME)
-        self.write(regs.CTRL, 1, phase=1)
+        self.latency_changes.append((commit_frame - 1, latency))
+        self.log(f"ALIGN_DELAY {delay} to {value}, LATENCY {latency}, at commit frame {commit_frame}")
+
+        # PENDING lasts until the 32nd release after that of C, which a raise puts off by its pause
+        self.pending_until = self.cycle_of(commit_frame + max(delay, value) + COMMIT_HOLD)
+        # Enable the port 32 frames after C on the old schedule by default, before PENDING clears after a raise
+        if enable == "done":
+            self.next_apb = max(self.next_apb, old_schedule_hold + 2)
+            self.read(regs.COMMIT_STATUS)
+            self.read(regs.FRAME)
+            self.write(regs.CTRL, 1, phase=self.quiet_phase(self.next_apb))
+        else:
+            # Set TRIG_OUT_EN again right after the COMMIT access phase, or in the cycle after the release of
+            # C + 1, the first release under the new value
+            if enable == "request":
+                at = self.commits[-1][0] + 3
+                self.next_apb = at - 2
+            elif enable == "effect":
+                at = self.release_cycle(commit_frame + 1) + 1
+            else:
+                raise SystemExit(f"gen: unknown enable {enable} of a realignment")
+            enabled = self.write(regs.CTRL, 1, at=at - 2)
+            if enabled.cycle + 2 != at:
+                raise SystemExit(f"gen: CTRL cannot be written to enable the port in cycle {at}")
+            self.word_checks.append((commit_frame, delay, value, at))
+            self.log(f"trigger port enabled again from cycle {at}")
+        if item.get("read_late"):
+            self.read_word_counters(commit_frame, value)
+
+    def latency_at(self, frame):
+        latency = 256
+        for after, value in self.latency_changes:
+            if frame > after:
+                latency = value
+        return latency
+
+    def quiet_phase(self, cycle):
+        """Access phase of a CTRL write that meets no word, on time words leave in phase 0 and late in 1"""
+        frame = self.counter_at(cycle) - self.release_delay(self.counter_at(cycle)) - WORD_READY_FRAMES
+        late = self.latency_at(frame) < self.release_delay(frame) + WORD_READY_FRAMES + 1
+        return 0 if late else 1
+
+    def read_word_counters(self, commit_frame, value):
+        """Snapshot and read the word counters once the words of the frames around C have left"""
+        last = commit_frame + 2
+        leave = last + max(self.latency_at(last), value + WORD_READY_FRAMES + 1) + 1
+        self.next_apb = max(self.next_apb, self.cycle_of(leave))
+        self.write(regs.MON_CTRL, 1)
+        self.next_apb += 2
+        self.read(regs.TRIG_LATE_COUNT)
+        self.read(regs.TRIG_SENT_COUNT)
 
     def check_link_expectations(self, model):
         """Outcomes that the case states, against the model"""
@@ -672,7 +729,26 @@ class Generator:
         if self.frame_checks or self.counter_checks:
             self.log(f"{len(self.frame_checks)} frame flags and {len(self.counter_checks)} counters checked, "
                      f"{failures} wrong")
-        return failures == 0
+        return failures == 0 and self.check_raise_words(model)
+
+    def check_raise_words(self, model):
+        """Words of the frames around each realignment with the port enabled early, all of which must leave"""
+        sent = {}
+        for cycle, frame, _, late in model.trig_words:
+            sent[frame] = (cycle, late)
+        missing = 0
+        for commit_frame, delay, value, at in self.word_checks:
+            frames = range(commit_frame - WORD_READY_FRAMES - 1, commit_frame + 2)
+            on_time = [f for f in frames if f in sent and not sent[f][1]]
+            late = [f for f in frames if f in sent and sent[f][1]]
+            absent = [f for f in frames if f not in sent]
+            self.log(f"ALIGN_DELAY {delay} to {value} at C {commit_frame}, port enabled from cycle {at}: frames "
+                     f"{frames[0]} to {frames[-1]} have {len(on_time)} words on time, {len(late)} late and "
+                     f"{len(absent)} not sent")
+            missing += sum(1 for f in absent if f > commit_frame - WORD_READY_FRAMES)
+        if missing:
+            self.log(f"{missing} words of frames from C - 29 on are not sent, so the case does not check them")
+        return missing == 0
 
     # L1 accepts
     def accepts(self):
@@ -700,8 +776,8 @@ class Generator:
     def schedule_end(self):
         c = self.case
         last = self.physics[-1][1]
-        latency = c["latency"]
-        tail = last + max(latency, c["align_delay"] + WORD_READY_FRAMES + 1) + 60
+        latency = self.latency_at(last)
+        tail = last + max(latency, self.release_delay(last) + WORD_READY_FRAMES + 1) + 60
         self.cycles = self.cycle_of(tail) + 200 + 8 * c["backpressure"] + self.extra_tail
         self.cycles = max(self.cycles, self.next_apb + 60)
         counters = len(regs.RegisterMap(self.build).counters)
@@ -709,10 +785,8 @@ class Generator:
 
     def finish(self):
         # Disable the trigger port before the final snapshot
-        latency = self.case["latency"]
-        late = latency < self.case["align_delay"] + WORD_READY_FRAMES + 1
         self.next_apb = max(self.next_apb, self.cycles - 40)
-        self.write(regs.CTRL, 0, phase=0 if late else 1)
+        self.write(regs.CTRL, 0, phase=self.quiet_phase(self.next_apb))
         self.read(regs.SYNC_STATUS)
         self.read(regs.COMMIT_STATUS)
         if self.next_apb > self.cycles - 4:

@@ -686,7 +686,7 @@ class Generator:
             enabled = self.write(regs.CTRL, 1, at=at - 2)
             if enabled.cycle + 2 != at:
                 raise SystemExit(f"gen: CTRL cannot be written to enable the port in cycle {at}")
-            self.word_checks.append((commit_frame, delay, value, at))
+            self.word_checks.append((commit_frame, delay, value, at, "latency" not in item))
             self.log(f"trigger port enabled again from cycle {at}")
         if item.get("read_late"):
             self.read_word_counters(commit_frame, value)
@@ -732,12 +732,15 @@ class Generator:
         return failures == 0 and self.check_raise_words(model)
 
     def check_raise_words(self, model):
-        """Words of the frames around each realignment with the port enabled early, all of which must leave"""
+        """Words of the frames around each realignment with the port enabled early
+
+        Every word from C - 29 on must leave unless the commit also changes LATENCY, which can drop them.
+        """
         sent = {}
         for cycle, frame, _, late in model.trig_words:
             sent[frame] = (cycle, late)
         missing = 0
-        for commit_frame, delay, value, at in self.word_checks:
+        for commit_frame, delay, value, at, complete in self.word_checks:
             frames = range(commit_frame - WORD_READY_FRAMES - 1, commit_frame + 2)
             on_time = [f for f in frames if f in sent and not sent[f][1]]
             late = [f for f in frames if f in sent and sent[f][1]]
@@ -745,7 +748,8 @@ class Generator:
             self.log(f"ALIGN_DELAY {delay} to {value} at C {commit_frame}, port enabled from cycle {at}: frames "
                      f"{frames[0]} to {frames[-1]} have {len(on_time)} words on time, {len(late)} late and "
                      f"{len(absent)} not sent")
-            missing += sum(1 for f in absent if f > commit_frame - WORD_READY_FRAMES)
+            if complete:
+                missing += sum(1 for f in absent if f > commit_frame - WORD_READY_FRAMES)
         if missing:
             self.log(f"{missing} words of frames from C - 29 on are not sent, so the case does not check them")
         return missing == 0

@@ -867,7 +867,7 @@ def counter_of(cycle):
     return WORD_SYNC_FRAME + (cycle - WORD_SYNC_CYCLE) // 2
 
 
-def run_raise(delay, new_delay, latency, raise_access, enable, stop):
+def run_raise(delay, new_delay, latency, raise_access, enable, stop, new_latency=None):
     """Commit ALIGN_DELAY and LATENCY after sync, raise ALIGN_DELAY by a COMMIT accessed in raise_access, and
     hold TRIG_OUT_EN at 1 from cycle enable to cycle stop - 1
 
@@ -879,7 +879,8 @@ def run_raise(delay, new_delay, latency, raise_access, enable, stop):
     stim.sync = [(WORD_SYNC_CYCLE, WORD_SYNC_FRAME)]
     stim.apb = [Transfer(10, True, regs.ALIGN_DELAY, delay), Transfer(13, True, regs.LATENCY, latency),
                 Transfer(45, True, regs.COMMIT, 1),
-                Transfer(raise_access - 4, True, regs.ALIGN_DELAY, new_delay),
+                Transfer(raise_access - 7, True, regs.ALIGN_DELAY, new_delay),
+                Transfer(raise_access - 4, True, regs.LATENCY, new_latency or latency),
                 Transfer(raise_access - 1, True, regs.COMMIT, 1),
                 Transfer(enable - 2, True, regs.CTRL, 1), Transfer(stop - 2, True, regs.CTRL, 0)]
     stim.apb.sort(key=lambda transfer: transfer.cycle)
@@ -903,16 +904,19 @@ def run_raise(delay, new_delay, latency, raise_access, enable, stop):
     return model, words, raise_commit
 
 
-def spec_word(frame, delay, new_delay, latency, raise_commit):
+def spec_word(frame, delay, new_delay, latency, raise_commit, new_latency):
     """Cycle and lateness of a word after the LATENCY commit, from the table of the raise"""
     used = delay if frame <= raise_commit - 30 else new_delay
+    if frame >= raise_commit:
+        latency = new_latency
     if latency >= used + 31:
         return counter_cycle(frame + latency), 0
     return counter_cycle(frame + used + 31, 1), 1
 
 
-def expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop):
+def expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop, new_latency=None):
     first_commit = WORD_SYNC_FRAME + 72
+    new_latency = new_latency or latency
     words = []
     for frame in range(WORD_SYNC_FRAME, counter_of(stop) + 1):
         if frame < first_commit:
@@ -921,7 +925,11 @@ def expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop):
                 continue
             cycle, late = counter_cycle(frame + RESET_LATENCY), 0
         else:
-            cycle, late = spec_word(frame, delay, new_delay, latency, raise_commit)
+            cycle, late = spec_word(frame, delay, new_delay, latency, raise_commit, new_latency)
+
+            # On-time words before C due from C + LATENCY on are dropped by a lowered value, late ones never
+            if frame < raise_commit and not late and cycle >= counter_cycle(raise_commit + new_latency):
+                continue
         if enable <= cycle < stop:
             words.append((cycle, frame, late))
     return sorted(words)
@@ -984,3 +992,21 @@ def test_words_of_raise_example():
             assert frames[1365] == (counter_cycle(1444), 0)
             assert frames[1394] == (counter_cycle(1473), 0)
             assert not any(late for _, _, late in words)
+
+
+@pytest.mark.parametrize("latency", [79, 119])
+def test_words_around_raise_with_lowered_latency(latency):
+    delay, new_delay, new_latency = RESET_ALIGN_DELAY, RESET_ALIGN_DELAY + 40, 16
+    raise_commit = counter_of(RAISE_ACCESS) - delay + 1 + 72
+    enable = RAISE_ACCESS + 3
+    stop = counter_cycle(raise_commit + 40 + new_delay + 31) + 1
+    model, words, _ = run_raise(delay, new_delay, latency, RAISE_ACCESS, enable, stop, new_latency)
+    expected = expected_raise_words(delay, new_delay, latency, raise_commit, enable, stop, new_latency)
+    assert words == expected
+    assert model.final_counters[regs.TRIG_LATE_COUNT] == sum(late for _, _, late in expected)
+    assert model.final_counters[regs.TRIG_SENT_COUNT] == len(expected)
+
+    # At LATENCY 79 the words of C - 29 to C - 1 are late and leave, at 119 they are on time and dropped
+    frames = {frame for _, frame, _ in words}
+    before = set(range(raise_commit - 29, raise_commit))
+    assert before <= frames if latency == 79 else not before & frames

@@ -667,6 +667,7 @@ class Generator:
 
         # PENDING lasts until the 32nd release after that of C, which a raise puts off by its pause
         self.pending_until = self.cycle_of(commit_frame + max(delay, value) + COMMIT_HOLD)
+
         # Enable the port 32 frames after C on the old schedule by default, before PENDING clears after a raise
         if enable == "done":
             self.next_apb = max(self.next_apb, old_schedule_hold + 2)
@@ -699,7 +700,7 @@ class Generator:
         return latency
 
     def quiet_phase(self, cycle):
-        """Access phase of a CTRL write that meets no word, on time words leave in phase 0 and late in 1"""
+        """Access phase of a CTRL write that meets no word, because on-time words leave in phase 0 and late ones in 1"""
         frame = self.counter_at(cycle) - self.release_delay(self.counter_at(cycle)) - WORD_READY_FRAMES
         late = self.latency_at(frame) < self.release_delay(frame) + WORD_READY_FRAMES + 1
         return 0 if late else 1

@@ -1,4 +1,4 @@
-# Commit proofs, unbounded by k-induction (induction depth 4 cycles)
+# Commit proofs, unbounded by k-induction (induction depth 4 cycles), and a cover of the seed switch
 #
 # Each task proves for one unit that a commit takes effect whole in one frame: every
 # frame before C uses the old configuration, every frame from C on the committed one,
@@ -38,6 +38,16 @@
 # frame at or after C and on no other frame, with the active settings following the
 # model.
 #
+# seed_cover: the seed harness in cover mode, with the run steered by assumptions in
+# tct_commit_cover.sv. The sync comes in the first phase 0 after reset with frame 0,
+# every frame is released, and the bus writes the seed threshold, the hit window and
+# COMMIT in three back-to-back transfers with free values and is idle after that. The
+# skips after C stay free. The covers show the seed finder switching to a changed
+# threshold and window, at frame C itself, and after C when a skip passes over it,
+# each at step 155. The switch cannot come earlier, because C lies 72 frames past the
+# write and a frame is released every other cycle, so covers are checked from step 140
+# to the depth of 160 only.
+#
 # Not covered: the pair unit, whose window buffers hold clusters formed under both
 # configurations; the readout, which stages the switch until frame C reaches its ring;
 # and the link receiver's calibration tables, which switch per link at the first
@@ -50,10 +60,14 @@ mult_calib
 hodo
 single
 hist
+seed_cover
 
 [options]
-mode prove
-depth 4
+~seed_cover: mode prove
+~seed_cover: depth 4
+seed_cover: mode cover
+seed_cover: depth 160
+seed_cover: skip 140
 timeout 300
 
 [engines]
@@ -65,6 +79,7 @@ trig: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_TRIG tct_pkg.sv tct_ram_1p.sv t
 mult_calib: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_MULT_CALIB tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_mult_calib_window.sv tct_mult_calib_cosmic.sv tct_mult_calib_pulser.sv tct_mult_calib.sv tct_commit_check.sv --top tct_commit_check
 hodo: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HODO tct_pkg.sv tct_ram_1r1w.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hodo.sv tct_commit_check.sv --top tct_commit_check
 single: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_SINGLE tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_pde_table.sv tct_single.sv tct_commit_check.sv --top tct_commit_check
+seed_cover: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_seed_history.sv tct_seed_time.sv tct_seed_window.sv tct_seed.sv tct_commit_check.sv tct_commit_cover.sv --top tct_commit_check
 hist: read_slang -DTCT_BUILD_FORMAL -DTCT_COMMIT_HIST tct_pkg.sv tct_ram_1p.sv tct_trig_scaler.sv tct_csr_shadow.sv tct_csr_sources.sv tct_csr.sv tct_hist_bank.sv tct_hist.sv tct_commit_check.sv --top tct_commit_check
 prep -top tct_commit_check
 trig: memory_map
@@ -107,3 +122,4 @@ hist: opt_clean -purge
 ../../../rtl/tct_hist_bank.sv
 ../../../rtl/tct_hist.sv
 tct_commit_check.sv
+tct_commit_cover.sv

@@ -6,6 +6,7 @@ FORMAL_TIMEOUT ?= 900
 # Wall-clock limit of each proof in seconds, over all of its tasks
 FORMAL_TIMEOUT.trig_out ?= 1500
 FORMAL_TIMEOUT.commit ?= 600
+FORMAL_TIMEOUT.seed ?= 660
 FORMAL_TIMEOUT.readout ?= 1200
 
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))

@@ -40,8 +40,8 @@
 #
 # seed_cover: the seed harness in cover mode, with the run steered by assumptions in
 # tct_commit_cover.sv. The sync comes in the first phase 0 after reset with frame 0,
-# every frame is released, and the bus writes the seed threshold, the hit window and
-# COMMIT in three back-to-back transfers with free values and is idle after that. The
+# every frame is released, and the bus writes free values to the seed threshold and the
+# hit window and 1 to COMMIT in three back-to-back transfers and is idle after that. The
 # skips after C stay free. The covers show the seed finder switching to a changed
 # threshold and window, at frame C itself, and after C when a skip passes over it,
 # each at step 155. The switch cannot come earlier, because C lies 72 frames past the

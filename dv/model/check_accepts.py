@@ -11,7 +11,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, RESET_PIN_DELAY, TYPE_CLUSTER, AmbiguousStimulus, cluster_seed_from_record, mask_words)
 from readout import (  # noqa: E402
-    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
+    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, frame_bound, queue_level,
+    window_bound_met)
 import regs  # noqa: E402
 from tct_model import read_stimulus, run_model  # noqa: E402
 
@@ -19,6 +20,13 @@ TRUNC_BIT = 54
 LOST_BIT = 53
 COUNT_MASK = 0xFFFF
 REPORT_LIMIT = 10
+
+# Past the window bound o_busy falls only on an idle readout. The next accept then follows a trailer within
+# the idle cycle, the cycle in which o_busy falls and the wait for the next trigger word, with one to spare.
+LONE_ACCEPT_GAP = 4
+
+# Fewest accepts a busy-gated case must have room for, so that an o_busy stuck high fails it
+MIN_ACCEPTS = 2
 
 # The ports do not show when the reader takes an event from the queue, only when its header leaves.
 # The queue term is left unchecked in the cycles in which it depends on a take up to this many cycles
@@ -211,6 +219,7 @@ def check_guarantee(tally, model, stim, sent, received):
     dropped = set(model.drops)
     commits = commit_windows(model)
     checked = 0
+    beyond = 0
     for cycle, frame, busy in sent:
         if busy:
             continue
@@ -233,12 +242,17 @@ def check_guarantee(tally, model, stim, sent, received):
                    and not any(switch is not None and cycle <= switch <= seen.trailer for _, switch in commits))
         if not covered:
             continue
+        if not window_bound_met(model.build, s):
+            # Past the window bound only the full-load bound of check_events decides which frames are lost
+            beyond += 1
+            continue
         checked += 1
         tally.check(not seen.words[-1] >> LOST_BIT & 1,
                     f"guarantee: the accept for frame {frame} in cycle {cycle}, taken while o_busy was low, "
                     f"came back with DATA_LOST (header in cycle {seen.header}, {len(seen.words)} words, "
                     f"trailer {seen.words[-1]:016x})")
-    print(f"check: {checked} accepts taken while o_busy was low fall under the guarantee", flush=True)
+    print(f"check: {checked} accepts taken while o_busy was low fall under the guarantee, {beyond} more "
+          f"would but for P > D", flush=True)
 
 
 def expected_busy(build, model, taken, received, end):
@@ -284,7 +298,7 @@ def expected_busy(build, model, taken, received, end):
             value = None
         else:
             value = False
-        room = deadline(build, settings) - event_bound(build, settings)
+        room = deadline(build, settings) - frame_bound(build, settings)
         expected[cycle + 1] = (value, drain.value, room, drain.hold, possible)
     return expected
 
@@ -325,7 +339,7 @@ def check_busy(tally, build, model, stim, sent, received, trace):
     tally.check(compared > 0, "busy: no cycle compared with the rule")
     for cycle, value, (rule, drain, room, hold, waiting) in wrong[:REPORT_LIMIT]:
         tally.check(False, f"busy: cycle {cycle}: o_busy is {value}, the rule gives {int(rule)} "
-                           f"(Q {drain} against D - E = {room}, H {int(hold)}, {waiting} accepts waiting)")
+                           f"(Q {drain} against D - P = {room}, H {int(hold)}, {waiting} accepts waiting)")
     tally.check(not wrong, f"busy: o_busy differs from the rule in {len(wrong)} cycles")
 
 
@@ -350,13 +364,18 @@ def check_counters(tally, model, counters, received):
 
 
 def check_rate(tally, build, model, stim, sent):
-    """Busy-gated accepts reach the rate of one accept per E cycles"""
+    """Busy-gated accepts reach one accept per E cycles, or one per E + LONE_ACCEPT_GAP past the window bound"""
     s = model.settings_for(stim.accept_first)
     frames = stim.accept_last - stim.accept_first + 1
     bound = event_bound(build, s)
+    if not window_bound_met(build, s):
+        bound += LONE_ACCEPT_GAP
     needed = 2 * frames // bound
     print(f"check: {len(sent)} accepts over {frames} frames, one per {frames / max(len(sent), 1):.1f} frames, "
           f"at least {needed} needed at one per {bound} cycles", flush=True)
+    tally.check(needed >= MIN_ACCEPTS,
+                f"rate: {frames} frames give room for {needed} accepts, fewer than the {MIN_ACCEPTS} that show "
+                f"accepts flowing")
     tally.check(len(sent) >= needed,
                 f"rate: {len(sent)} accepts over {frames} frames, fewer than the {needed} of one per {bound} cycles")
 

@@ -78,6 +78,14 @@ def event_bound(build, settings):
     return min(build.full_frame_words * n, settings.word_limit) + n + build.mask_words + 18
 
 
+def frame_bound(build, settings):
+    """P, the cycles from the start of an event to the last record of a window frame at full load, less
+    the two cycles per frame by which that frame is rewritten after the first, largest over the window"""
+    n = window_frames(settings.before, settings.after)
+    words = build.full_frame_words
+    return max(min(words * (k + 1), settings.word_limit) + (k + 1) + 17 - 2 * k for k in range(n))
+
+
 def deadline(build, settings):
     """D, from the arrival of an accept for the oldest frame allowed to the rewrite of its window"""
     return 2 * (build.index_frames + WORD_READY_FRAMES + settings.align_delay - settings.latency - 512
@@ -102,23 +110,34 @@ def queue_level(build):
 # Cycles from a readout switch in which the switch hold is set whatever the stream does
 HOLD_CYCLES = 4
 
+# Q is an 18-bit count, and an accept leaves it unchanged from this value on
+DRAIN_SATURATION = 1 << 17
+
+
+def window_bound_met(build, settings):
+    """True where an accept for the oldest frame taken on an idle readout keeps its window, P <= D"""
+    return frame_bound(build, settings) <= deadline(build, settings)
+
 
 class DrainBound:
-    """Q and the switch hold H of the window term, updated at the end of each cycle"""
+    """Q, the idle readout and the switch hold H of the window term, updated at the end of each cycle"""
 
     def __init__(self):
         self.value = 0
+        self.idle = True
         self.hold = False
         self.since_switch = None
 
     def update(self, all_sent, stalled, accept, build, settings, switched=False):
         """accept is None, or the frame and counter frame of the accept taken in the cycle"""
+        start = self.value
         if all_sent:
             self.value = 0
         elif not stalled:
             self.value = max(self.value - 1, 0)
-        if accept is not None:
+        if accept is not None and start < DRAIN_SATURATION:
             self.value = max(self.value, wait_bound(settings, *accept)) + event_bound(build, settings)
+        self.idle = all_sent and accept is None
 
         # Hold from the switch until the events accepted before it have left
         if switched:
@@ -127,11 +146,13 @@ class DrainBound:
             self.since_switch += 1
         if self.since_switch is not None and self.since_switch < HOLD_CYCLES:
             self.hold = True
-        elif all_sent and accept is None:
+        elif self.idle:
             self.hold = False
         return self.value
 
     def window_term(self, build, settings):
         if build.name == "formal":
             return False
-        return self.hold or self.value + event_bound(build, settings) > deadline(build, settings)
+        if self.hold:
+            return True
+        return not self.idle and self.value + frame_bound(build, settings) > deadline(build, settings)

@@ -733,19 +733,69 @@ def test_full_load_window_loss():
 def test_busy_figures():
     large, small = BUILDS["large"], BUILDS["small"]
     s = readout_settings(1024, 8, 2, 2)
-    assert readout.deadline(large, s) - readout.event_bound(large, s) == 846
+    assert readout.deadline(large, s) - readout.frame_bound(large, s) == 876
     assert (readout.event_bound(large, s) + 1) // 2 == 117 and (readout.event_bound(small, s) + 1) // 2 == 94
 
-    # Every window up to 63 frames at LATENCY 287 or less, and BEFORE = AFTER = 12 at 1,024
-    for latency in (16, 100, 287):
-        s = readout_settings(latency, 8, 31, 31)
-        assert readout.event_bound(large, s) <= readout.deadline(large, s)
-    s = readout_settings(288, 8, 31, 31)
-    assert readout.event_bound(large, s) > readout.deadline(large, s)
-    for side, passes in ((12, True), (13, False)):
-        s = readout_settings(1024, 8, side, side)
-        assert (readout.event_bound(large, s) <= readout.deadline(large, s)) == passes
+    # Every window up to 63 frames at LATENCY 360 or less, and BEFORE = AFTER = 13 at 1,024
+    for latency in (16, 100, 287, 360):
+        assert readout.window_bound_met(large, readout_settings(latency, 8, 31, 31))
+    assert not readout.window_bound_met(large, readout_settings(361, 8, 31, 31))
+    for side, met in ((12, True), (13, True), (14, False)):
+        assert readout.window_bound_met(large, readout_settings(1024, 8, side, side)) == met
     assert (readout.queue_level(large), readout.queue_level(BUILDS["formal"])) == (12, 1)
+
+
+def test_frame_bound_closed_form():
+    for build in (BUILDS["large"], BUILDS["small"]):
+        words = build.full_frame_words
+        for side in (0, 1, 2, 12, 13, 20, 31):
+            n = 2 * side + 1
+            s = readout_settings(1024, 8, side, side)
+            assert readout.frame_bound(build, s) == (words - 1) * n + 19
+
+            # The frame that holds record WORD_LIMIT binds, or the last one below the limit
+            for limit in (0, 1, words - 1, words, words + 1, 5 * words, 4095):
+                s = readout_settings(1024, 8, side, side, limit)
+                j = 0 if limit == 0 else min(n - 1, (limit - 1) // words)
+                assert readout.frame_bound(build, s) == min(words * n, limit) - j + 18
+
+
+def lost_frames(build, header_cycles, before, after):
+    """Window frames, as offsets from F, that a lone full-load event loses by the bound of Full load"""
+    n = before + after + 1
+    first_lost = next((k for k in range(n) if not readout.frame_complete(build, header_cycles, before, k)), n)
+    return [k - before for k in range(first_lost, n)]
+
+
+def test_window_bound_per_frame_at_latency_max():
+    large, small = BUILDS["large"], BUILDS["small"]
+    oldest = readout.lone_header_cycles(1024 + 512, 8)
+    newest = readout.lone_header_cycles(1024, 8)
+    for side, met, lost_oldest, lost_newest in ((12, True, [], []), (13, True, [], []),
+                                                (20, False, list(range(9, 21)), []),
+                                                (31, False, list(range(-3, 32)), list(range(26, 32)))):
+        s = readout_settings(1024, 8, side, side)
+        assert readout.window_bound_met(large, s) == met
+        assert lost_frames(large, oldest, side, side) == lost_oldest
+        assert lost_frames(large, newest, side, side) == lost_newest
+
+    # The small build misses the bound at 20 and 31, but a lone event for the newest frame is whole
+    for side, met in ((12, True), (13, True), (20, False), (31, False)):
+        s = readout_settings(1024, 8, side, side)
+        assert readout.window_bound_met(small, s) == met
+        assert lost_frames(small, newest, side, side) == []
+
+
+def test_window_bound_keeps_a_lone_event_whole():
+    for build in (BUILDS["large"], BUILDS["small"]):
+        for latency in (16, 128, 287, 360, 512, 800, 1024):
+            for align_delay in (8, 40, 88):
+                oldest = readout.lone_header_cycles(latency + 512, align_delay)
+                for side in range(32):
+                    for before, after in ((side, side), (side, 0), (0, side)):
+                        s = readout_settings(latency, align_delay, before, after)
+                        if readout.window_bound_met(build, s):
+                            assert lost_frames(build, oldest, before, after) == [], (build.name, latency, s)
 
 
 def test_wait_bound_of_each_frame():
@@ -826,13 +876,80 @@ def test_switch_hold():
 def test_window_term_at_deadline():
     small = BUILDS["small"]
     s = readout_settings(1024, 48, 2, 2)
-    room = readout.deadline(small, s) - readout.event_bound(small, s)
+    room = readout.deadline(small, s) - readout.frame_bound(small, s)
     drain = readout.DrainBound()
+    drain.update(False, False, None, small, s)
     drain.value = room
     assert not drain.window_term(small, s)
     drain.value = room + 1
     assert drain.window_term(small, s)
     assert not drain.window_term(BUILDS["formal"], s)
+
+
+def test_idle_readout_lowers_window_term():
+    large = BUILDS["large"]
+    oldest = (5000 - 1024 - 512, 5000)
+    for side in (12, 13, 20, 31):
+        s = readout_settings(1024, 8, side, side)
+        drain = readout.DrainBound()
+        assert not drain.window_term(large, s)
+
+        # Raised by an accept while its event is sent, past the bound even for one event
+        drain.update(True, False, oldest, large, s)
+        assert drain.window_term(large, s) == (not readout.window_bound_met(large, s)
+                                               or drain.value > readout.deadline(large, s)
+                                               - readout.frame_bound(large, s))
+        for _ in range(readout.event_bound(large, s) - 2):
+            drain.update(False, False, None, large, s)
+        assert drain.window_term(large, s) == (not readout.window_bound_met(large, s))
+
+        # Low in the cycle after the trailer, whatever Q still holds
+        drain.update(False, False, None, large, s)
+        drain.update(True, False, None, large, s)
+        assert drain.idle and not drain.window_term(large, s)
+
+    # A stalled stream keeps Q, and the term still falls once the trailer has left
+    s = readout_settings(1024, 8, 31, 31)
+    drain = readout.DrainBound()
+    drain.update(True, False, oldest, large, s)
+    kept = drain.value
+    for _ in range(50):
+        drain.update(False, True, None, large, s)
+    assert drain.value == kept and drain.window_term(large, s)
+    drain.update(True, True, None, large, s)
+    assert not drain.window_term(large, s)
+
+    # After a switch the hold is the only delay, four cycles at most on an idle readout
+    drain = readout.DrainBound()
+    drain.update(True, False, None, large, s, switched=True)
+    held = 0
+    while drain.window_term(large, s):
+        held += 1
+        drain.update(True, False, None, large, s)
+    assert held == readout.HOLD_CYCLES
+
+
+def test_drain_bound_saturates():
+    large = BUILDS["large"]
+    s = readout_settings(1024, 8, 2, 2)
+    rule_e = readout.event_bound(large, s)
+    far = (5000 + 32767, 5000)
+    drain = readout.DrainBound()
+    steps = 0
+    while drain.value < readout.DRAIN_SATURATION:
+        before = drain.value
+        drain.update(False, False, far, large, s)
+        assert drain.value == max(before - 1, readout.wait_bound(s, *far)) + rule_e
+        steps += 1
+    assert drain.value < 1 << 18 and steps > 1
+
+    # From 2^17 on an accept leaves Q as the first step made it
+    before = drain.value
+    drain.update(False, False, far, large, s)
+    assert drain.value == before - 1
+    drain.value = readout.DRAIN_SATURATION - 1
+    drain.update(False, False, far, large, s)
+    assert drain.value == readout.DRAIN_SATURATION - 2 + rule_e
 
 
 def test_lossy_event_comparison():

@@ -902,8 +902,10 @@ class Generator:
         self.accept_mode = "BUSY"
         self.accept_range = (frame, last)
 
-        # Leave room for a full queue to drain at the slowest rate the model allows
-        self.extra_tail += b.l1a_depth * (2 * event_words(b, before, after) + SLOW_START) + 200
+        # Leave room for a full queue to drain at the slowest rate the model allows. A wide window keeps
+        # the queue short under o_busy, so its case can name fewer events to save cycles of the run.
+        waiting = item.get("drain_events", b.l1a_depth)
+        self.extra_tail += waiting * (2 * event_words(b, before, after) + SLOW_START) + 200
         self.log(f"busy-gated accepts for frames {frame} to {last}, full load from frame {first_load}")
 
     def directed_reset(self, item, frame):

@@ -1429,8 +1429,8 @@ cut short and flagged as above, and one that misses it by four cycles or fewer m
 go either way.
 
 For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
-``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even
-with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
+``ALIGN_DELAY`` 8, an accept that arrives in counter frame ``F + LATENCY`` loses
+frames ``F + 26`` to ``F + 31`` at full load even with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
 is complete when at most eight events are sent before it, the one in progress
 included. At ``LATENCY`` 128 every accept that enters the queue is complete at a
 window of five frames. ``o_busy`` keeps the supervisor from queueing an accept
@@ -1450,17 +1450,26 @@ the cycle before:
 
 - The queue term: ``L1A_DEPTH - 4`` or more accepts wait in the queue (1 or more
   in the formal build). The accept whose event is being sent no longer counts.
-- The window term: an accept taken in this cycle could lose part of its window
-  at the settings in force.
+- The window term: an accept for the oldest frame allowed, taken in this cycle,
+  could lose part of its window at the settings in force, and the readout is
+  not idle.
 
 ``o_busy`` is low in reset and in the first cycle after it. The formal build has
 the queue term alone, because its deadline ``D`` below is negative at every
 setting.
 
-The window term compares a drain bound ``Q`` with a deadline ``D``. ``Q`` is an
-upper bound, in cycles, on the time until every event already accepted has sent
-its trailer. Every event is counted with the same bound ``E``, whatever records
-it turns out to hold, and the quantities are:
+The readout is idle at the end of a cycle when every accepted event has sent
+its trailer by the end of that cycle and no accept was taken in it. An accept
+counts from the cycle it is taken, whether it waits in the queue or its event is
+being sent.
+
+The window term compares a drain bound ``Q`` and a frame bound ``P`` with a
+deadline ``D``. ``Q`` is an upper bound, in cycles, on the time until every
+event already accepted has sent its trailer. Every event is counted with the
+same event bound ``E``, whatever records it turns out to hold. ``P`` bounds the
+time from the start of an event to the last record word of any window frame,
+less the time by which that frame is rewritten after the first window frame.
+The quantities are:
 
 .. list-table::
    :header-rows: 1
@@ -1470,6 +1479,10 @@ it turns out to hold, and the quantities are:
    * - Event bound ``E``
      - ``min(W * n, WORD_LIMIT) + n + MASK_WORDS + 18``, with
        ``n = BEFORE + AFTER + 1``
+   * - Frame bound ``P``
+     - ``min(W * n, WORD_LIMIT) - j + 18``, with
+       ``j = min(n - 1, floor((WORD_LIMIT - 1) / W))``, or ``j = 0`` when
+       ``WORD_LIMIT`` is 0
    * - Deadline ``D``
      - ``2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512 - BEFORE) - BUSY_MARGIN``
    * - Wait bound ``R_F``
@@ -1477,33 +1490,54 @@ it turns out to hold, and the quantities are:
    * - ``BUSY_MARGIN``
      - 16
 
-``W`` is the full-load frame size given under "Full load". ``E`` bounds the cycles from the moment an event can start to
-the cycle its trailer leaves, header, mask words, trailer and the reader's own
-gaps included. ``D`` is the time from the arrival of an accept for the oldest
-frame still allowed, ``F = X - LATENCY - 512`` in counter frame ``X``, to the
-rewrite of its first window frame. ``R_F`` bounds the time an accept for frame
-``F`` that arrives in counter frame ``X`` waits for its window to be written.
-``F - X`` is taken as a signed 16-bit difference, so a frame more than 32,767
-frames ahead of the counter counts as behind it. ``BUSY_MARGIN`` covers
-the cycles between a row write and the reader's check, and the depth of the
-reader's pipeline.
+``W`` is the full-load frame size given under "Full load". ``E`` bounds the
+cycles from the moment an event can start to the cycle its trailer leaves,
+header, mask words, trailer and the reader's own gaps included. ``D`` is the
+time from the arrival of an accept for the oldest frame still allowed,
+``F = X - LATENCY - 512`` in counter frame ``X``, to the rewrite of its first
+window frame. ``R_F`` bounds the time an accept for frame ``F`` that arrives in
+counter frame ``X`` waits for its window to be written. ``F - X`` is taken as a
+signed 16-bit difference, so a frame more than 32,767 frames ahead of the
+counter counts as behind it. ``BUSY_MARGIN`` covers the cycles between a row
+write and the reader's check, and the depth of the reader's pipeline.
 
-``Q`` is 0 after reset and is updated at the end of every cycle in two steps:
+``P`` is the largest, over the window frames ``k = 0`` to ``n - 1``, of
+``min(W * (k + 1), WORD_LIMIT) + (k + 1) + 17 - 2 * k``. That is the header,
+the reader's gaps and every record up to the last one of window frame ``k`` at
+full load, less the two cycles per frame by which frame ``k`` is rewritten after
+frame 0. Because ``W`` is at least 2, the largest term is that of frame ``j``,
+the window frame that holds record number ``WORD_LIMIT`` at full load, or the
+last window frame when the full-load window holds no more than ``WORD_LIMIT``
+records. Without a word limit, ``P`` is ``(W - 1) * n + 19``. Mask words and the
+trailer are not read from the ring and do not count in ``P``.
+
+``Q`` is an 18-bit count that is 0 after reset and is updated at the end of every
+cycle in two steps:
 
 1. When every event accepted in earlier cycles has sent its trailer by the end
-   of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
-   cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and it never falls
-   below 0.
+   of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream
+   stalled in the cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and
+   it never falls below 0.
 2. When an accept for frame ``F`` was taken in the cycle, ``Q`` becomes
-   ``max(Q, R_F) + E``. A dropped accept is not taken.
+   ``max(Q, R_F) + E``, with ``Q`` from step 1. A dropped accept is not taken.
+   When ``Q`` was 2^17 or more at the start of the cycle, the accept leaves
+   ``Q`` as step 1 made it instead, to avoid a wrap.
 
-The window term is ``Q + E > D``, with ``Q`` as updated, or the switch hold
-``H`` described below. The oldest frame is the worst case, because its records
-are all written, so it can start as soon as the events before it have been sent,
-and its window is the first to be rewritten. A newer frame can wait up to
-``R_F`` for its records, and its window is rewritten two cycles later per frame,
-which covers that wait. An accept for a frame ahead of the counter can wait
-longer, and ``R_F`` counts that wait for the accepts behind it.
+The window term is ``Q + P > D`` with ``Q`` as updated, while the readout is not
+idle, or the switch hold ``H`` described below. ``E``, ``P`` and ``D`` are
+compared as signed numbers, so a negative ``D`` asserts the term whenever the
+readout is not idle. The oldest frame is the worst case, because its records
+are all written, so it can start as soon as the events before it have been
+sent, and its window is the first to be rewritten. A newer frame can wait up to
+``R_F`` for its records, and each of its window frames is rewritten two cycles
+later per frame, which covers that wait. An accept for a frame ahead of the
+counter can wait longer, and ``R_F`` counts that wait for the accepts behind it.
+
+Apart from the switch hold, the window term is low in the cycle after an idle
+cycle, whatever ``P`` and ``D`` are, so ``o_busy`` never stays asserted on an
+idle readout for longer than that hold. An accept taken while the readout is
+idle starts its event as soon as its window is written. Where ``P > D``, even
+such a lone event can lose the end of its window (see "Busy guarantee").
 
 The rule takes ``BEFORE``, ``AFTER``, ``WORD_LIMIT``, ``LATENCY`` and
 ``ALIGN_DELAY`` from the commit that the readout switches to at the write of
@@ -1514,12 +1548,14 @@ left:
 
 - ``H`` is set at the end of the cycle in which the readout switches and at the
   end of each of the three cycles after it.
-- In later cycles, ``H`` is cleared at the end of a cycle in which every event
-  accepted in earlier cycles has sent its trailer and no accept was taken.
+- In later cycles, ``H`` is cleared at the end of a cycle in which the readout
+  is idle.
 
-``H`` is clear after reset. A test may rely on ``o_busy`` following the rule to
-the cycle, except in the eight cycles after the write of frame ``C``. Accepts
-in reset are ignored and are not taken.
+``H`` is clear after reset. The window term is therefore low in the cycle after
+any idle cycle that is neither the cycle of a switch nor one of the three cycles
+after it. The busy unit checks that with an assertion. A test may rely on
+``o_busy`` following the rule to the cycle, except in the eight cycles after
+the write of frame ``C``. Accepts in reset are ignored and are not taken.
 
 Busy guarantee
 ~~~~~~~~~~~~~~
@@ -1527,6 +1563,7 @@ Busy guarantee
 An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
 ``DATA_LOST`` when all of these hold:
 
+- ``P <= D`` at the settings in force.
 - It arrives in counter frame ``F + LATENCY`` or later, that is not before the
   trigger word of frame ``F``, and no later than ``F + LATENCY + 512``.
 - Every frame of its window was released after the block took its sync.
@@ -1545,21 +1582,30 @@ so ``o_busy`` stays asserted for as long as the waiting events still need, and
 an accept taken after the stall while ``o_busy`` is low is covered again once
 ``i_axis_tready`` stays high.
 
-When ``E > D``, ``o_busy`` stays asserted. Note that the rule is conservative
-there. It compares the trailer with the rewrite of the first window frame,
-whereas each later window frame is rewritten two cycles per frame later and the
-mask words and trailer need no ring, so a lone accept for the oldest frame can
-still be complete. At ``ALIGN_DELAY`` 8 in the large build, every window
-up to 63 frames passes at ``LATENCY`` 287 or less, and at ``LATENCY`` 1,024 the
-largest symmetric window that passes is ``BEFORE = AFTER = 12``.
+``P <= D`` is the window bound. Without a word limit it reads
 
-With ``o_busy`` obeyed at full load, you can take at least one accept per ``E``
-cycles on average. At a five-frame window that is one accept per 117 frames (94
-in the small build), against the one per about 109 frames (85) that the stream
-sustains, because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
-``ALIGN_DELAY`` 8 with a five-frame window, ``D - E`` is 846 cycles, so an
-accept is taken while three full-load events and most of a fourth are still to
-be sent.
+.. code-block:: text
+
+    (W - 1) * n + 2 * BEFORE + 35 <= 2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512)
+
+At ``ALIGN_DELAY`` 8 in the large build, every window up to 63 frames meets it at
+``LATENCY`` 360 or less, and at ``LATENCY`` 1,024 the largest symmetric window
+that meets it is ``BEFORE = AFTER = 13``. Where the bound is not met, ``o_busy``
+falls only when the readout is idle, so accepts that obey it are sent one at a
+time. An accept for a frame late in its allowed range can then lose the end of
+its window at full load, and the frames lost are left out and flagged with
+``DATA_LOST`` as under "Full load". At ``LATENCY`` 1,024 and ``ALIGN_DELAY`` 8,
+a lone full-load event for the oldest frame allowed loses frames ``F + 9`` to
+``F + 20`` at ``BEFORE = AFTER = 20``, and ``F - 3`` to ``F + 31`` at
+``BEFORE = AFTER = 31``.
+
+With ``o_busy`` obeyed at full load and the bound met, you can take at least one
+accept per ``E`` cycles on average. At a five-frame window that is one accept per
+117 frames (94 in the small build), at ``LATENCY`` 128 and 1,024 alike, against
+the one per about 109 frames (85) that the stream sustains, because ``E`` allows
+for the reader's gaps. At ``LATENCY`` 1,024 and ``ALIGN_DELAY`` 8 with a
+five-frame window, ``D - P`` is 876 cycles, so an accept is taken while three
+full-load events and most of a fourth are still to be sent.
 
 Configuration
 -------------

@@ -44,6 +44,12 @@ module tct_readout_busy
   localparam int WINDOW_WORDS_W = WORD_LIMIT_W + 1;
   localparam int FRAMES_W = FRAME_W + 2;
 
+  // Frame of a record number at full load, by a reciprocal that is exact over every word limit
+  localparam int RECIPROCAL_SHIFT = WORD_LIMIT_W + $clog2(FRAME_WORDS);
+  localparam int RECIPROCAL = ((1 << RECIPROCAL_SHIFT) + FRAME_WORDS - 1) / FRAME_WORDS;
+  localparam int RECIPROCAL_W = $clog2(RECIPROCAL + 1);
+  localparam int QUOTIENT_W = WORD_LIMIT_W + RECIPROCAL_W;
+
   typedef logic [BOUND_W-1:0] bound_t;
   typedef logic signed [LIMIT_W-1:0] limit_t;
   typedef logic signed [FRAMES_W-1:0] frames_t;
@@ -52,13 +58,15 @@ module tct_readout_busy
   typedef struct packed {
     logic [WINDOW_FRAMES_W-1:0] frames;
     logic [WINDOW_WORDS_W-1:0]  words;
+    logic [WORD_LIMIT_W-1:0]    limit_frame;
     frames_t                    deadline_frames;
     frames_t                    wait_frames;
   } window_t;
 
-  // Event bound and deadline in cycles, and the wait offset in frames
+  // Event and frame bounds and deadline in cycles, and the wait offset in frames
   typedef struct packed {
     bound_t  event_bound;
+    bound_t  frame_bound;
     limit_t  deadline;
     frames_t wait_frames;
   } bounds_t;
@@ -71,8 +79,8 @@ module tct_readout_busy
     limit_t limit_take_next;
     frames_t wait_frames;
     bound_t event_bound;
-    logic idle_busy;
-    logic idle_take_busy;
+    logic zero_busy;
+    logic zero_take_busy;
   } limits_t;
 
   function automatic window_t window_of(
@@ -81,9 +89,16 @@ module tct_readout_busy
       logic [LATENCY_W-1:0] latency);
     window_t                      window;
     logic    [WINDOW_WORDS_W-1:0] words;
+    logic    [  WORD_LIMIT_W-1:0] last_word;
+    logic    [    QUOTIENT_W-1:0] quotient;
     window.frames = WINDOW_FRAMES_W'(before_frames) + WINDOW_FRAMES_W'(after_frames) + 1'b1;
     words = WINDOW_WORDS_W'(FRAME_WORDS) * WINDOW_WORDS_W'(window.frames);
     window.words = (words < WINDOW_WORDS_W'(word_limit)) ? words : WINDOW_WORDS_W'(word_limit);
+
+    // Find the frame of the last record allowed, counting from 0
+    last_word = (word_limit == '0) ? '0 : word_limit - 1'b1;
+    quotient = QUOTIENT_W'(last_word) * QUOTIENT_W'(RECIPROCAL);
+    window.limit_frame = WORD_LIMIT_W'(quotient >> RECIPROCAL_SHIFT);
     window.deadline_frames = frames_t'(INDEX_FRAMES + WORD_READY_FRAMES - L1A_LATE_FRAMES) +
         frames_t'(align_delay) - frames_t'(latency) - frames_t'(before_frames);
     window.wait_frames = frames_t'(WORD_READY_FRAMES) + frames_t'(after_frames) +
@@ -92,9 +107,18 @@ module tct_readout_busy
   endfunction
 
   function automatic bounds_t bounds_of(window_t window);
-    bounds_t bounds;
+    bounds_t                       bounds;
+    logic    [WINDOW_FRAMES_W-1:0] last_frame;
+    logic    [WINDOW_FRAMES_W-1:0] binding_frame;
     bounds.event_bound = bound_t'(window.words) + bound_t'(window.frames) +
         bound_t'(MASK_WORDS + 2 + BUSY_EVENT_GAPS);
+
+    // Take the frame bound at the window frame that holds the last record allowed
+    last_frame = window.frames - 1'b1;
+    binding_frame = (WORD_LIMIT_W'(last_frame) < window.limit_frame) ? last_frame :
+        WINDOW_FRAMES_W'(window.limit_frame);
+    bounds.frame_bound = bound_t'(window.words) - bound_t'(binding_frame) +
+        bound_t'(2 + BUSY_EVENT_GAPS);
     bounds.deadline = 2 * limit_t'(window.deadline_frames) - limit_t'(BUSY_MARGIN);
     bounds.wait_frames = window.wait_frames;
     return bounds;
@@ -102,14 +126,17 @@ module tct_readout_busy
 
   function automatic limits_t limits_of(bounds_t bounds);
     limits_t limits;
-    limits.limit = bounds.deadline - limit_t'(bounds.event_bound);
-    limits.limit_next = bounds.deadline - limit_t'(bounds.event_bound) + limit_t'(1);
-    limits.limit_take = bounds.deadline - 2 * limit_t'(bounds.event_bound);
-    limits.limit_take_next = bounds.deadline - 2 * limit_t'(bounds.event_bound) + limit_t'(1);
+    limits.limit = bounds.deadline - limit_t'(bounds.frame_bound);
+    limits.limit_next = bounds.deadline - limit_t'(bounds.frame_bound) + limit_t'(1);
+    limits.limit_take = bounds.deadline - limit_t'(bounds.frame_bound) -
+        limit_t'(bounds.event_bound);
+    limits.limit_take_next = bounds.deadline - limit_t'(bounds.frame_bound) -
+        limit_t'(bounds.event_bound) + limit_t'(1);
     limits.wait_frames = bounds.wait_frames;
     limits.event_bound = bounds.event_bound;
-    limits.idle_busy = bounds.deadline < limit_t'(bounds.event_bound);
-    limits.idle_take_busy = bounds.deadline < 2 * limit_t'(bounds.event_bound);
+    limits.zero_busy = bounds.deadline < limit_t'(bounds.frame_bound);
+    limits.zero_take_busy = bounds.deadline <
+        limit_t'(bounds.frame_bound) + limit_t'(bounds.event_bound);
     return limits;
   endfunction
 
@@ -219,7 +246,9 @@ module tct_readout_busy
   assign take_wait_busy = take_wait_cycles > limits_r.limit_take;
 
   // Count the drain bound down, and add an event at each accept. The drain bound is compared with
-  // limits worked out ahead, so the stream drives only the muxes below.
+  // limits worked out ahead, so the stream drives only the muxes below. An idle readout clears the
+  // window term whatever the limits, so a window too long for the frame bound still lets one
+  // event through at a time.
   assign drain_less = (drain_r == '0) ? '0 : drain_r - 1'b1;
   assign drain_full = drain_r[BOUND_W-1];
   assign drain_event = (drain_r >= take_wait) ? drain_r + limits_r.event_bound : take_event;
@@ -229,16 +258,16 @@ module tct_readout_busy
   always_comb begin
     if (drained) begin
       drain_held = '0;
-      busy_held  = limits_r.idle_busy;
-      busy_taken = limits_r.idle_take_busy || take_wait_busy;
+      busy_held  = 1'b0;
+      busy_taken = limits_r.zero_take_busy || take_wait_busy;
     end else if (stall) begin
       drain_held = drain_r;
       busy_held  = limit_t'(drain_r) > limits_r.limit;
       busy_taken = limit_t'(drain_r) > limits_r.limit_take || take_wait_busy;
     end else begin
       drain_held = drain_less;
-      busy_held = (drain_r == '0) ? limits_r.idle_busy : limit_t'(drain_r) > limits_r.limit_next;
-      busy_taken = ((drain_r == '0) ? limits_r.idle_take_busy :
+      busy_held = (drain_r == '0) ? limits_r.zero_busy : limit_t'(drain_r) > limits_r.limit_next;
+      busy_taken = ((drain_r == '0) ? limits_r.zero_take_busy :
           limit_t'(drain_r) > limits_r.limit_take_next) || take_wait_busy;
     end
 
@@ -249,8 +278,9 @@ module tct_readout_busy
       if (drained) begin
         drain_nxt = take_event;
       end else if (drain_full) begin
-        // Hold a bound that has reached its top bit, far above any deadline, so it never wraps
-        drain_nxt = drain_r;
+        // Add no event to a bound that has reached its top bit, far above any deadline, so it never
+        // wraps
+        drain_nxt = drain_held;
       end else if (stall) begin
         drain_nxt = drain_event;
       end else begin
@@ -321,11 +351,49 @@ module tct_readout_busy
   // Registered decision matches the bound it stands for
   int drain_need;
 
-  assign drain_need = int'(drain_r) + int'(bounds_r.event_bound);
+  assign drain_need = int'(drain_r) + int'(bounds_r.frame_bound);
 
   a_busy_matches_bound :
-  assert property (settled |-> window_busy_r ==
-      (BUSY_WINDOW_TERM && (hold_r || drain_need > int'(bounds_r.deadline))));
+  assert property (settled |-> window_busy_r == (BUSY_WINDOW_TERM &&
+      (hold_r || (outstanding_r != '0 && drain_need > int'(bounds_r.deadline)))));
+
+  // Frame bound against every window frame at full load
+  int frame_need;
+
+  always_comb begin
+    frame_need = 0;
+    for (int k = 0; k < int'(window_r.frames); k++) begin
+      int words;
+      words = FRAME_WORDS * (k + 1);
+      if (words > int'(i_word_limit)) begin
+        words = int'(i_word_limit);
+      end
+      if (words + k + 1 + 1 + BUSY_EVENT_GAPS - 2 * k > frame_need) begin
+        frame_need = words + k + 1 + 1 + BUSY_EVENT_GAPS - 2 * k;
+      end
+    end
+  end
+
+  a_frame_bound :
+  assert property (settled |-> int'(bounds_r.frame_bound) == $past(frame_need));
+
+  // Count the accepted events apart from the drain logic
+  int   pending_events_r;
+  logic idle_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_events_r <= 0;
+    end else begin
+      pending_events_r <= pending_events_r + int'(i_take) - int'(trailer_sent);
+    end
+  end
+
+  assign idle_now = (pending_events_r - int'(trailer_sent) == 0) && !i_take;
+
+  // The window term falls in the cycle after an idle cycle, unless the switch hold is still set
+  a_idle_window_low :
+  assert property (idle_now && !i_cfg_switch && settle_count_r >= 4'd3 |=> !window_busy_r);
 
   // Checks of the window term, which the formal build leaves out
   if (BUSY_WINDOW_TERM) begin : g_window_checks
@@ -361,14 +429,16 @@ module tct_readout_busy
     assign take_legal = (int'(arrival_lag) >= int'(latency_r)) &&
         (int'(arrival_lag) <= int'(latency_r) + L1A_LATE_FRAMES);
     assign take_covered = take_legal && settled && !i_cfg_pending &&
-        written_seen_r && !written_lag[FRAME_W-1];
+        written_seen_r && !written_lag[FRAME_W-1] &&
+        int'(bounds_r.frame_bound) <= int'(bounds_r.deadline);
 
-    // Finish of an accept taken now, and the rewrite of its first window frame
+    // Last record of the binding window frame of an accept taken now, less two cycles per frame,
+    // and the rewrite of its first window frame
     int finish_cycles;
     int rewrite_cycles;
 
     assign finish_cycles = ((int'(drain_held) > int'(take_wait)) ? int'(drain_held) :
-        int'(take_wait)) + int'(bounds_r.event_bound);
+        int'(take_wait)) + int'(bounds_r.frame_bound);
     assign rewrite_cycles = int'(bounds_r.deadline) +
         2 * (int'(latency_r) + L1A_LATE_FRAMES - int'(arrival_lag));
 
@@ -415,8 +485,7 @@ module tct_readout_busy
       end
     end
 
-    // The computed finish of a covered accept taken while busy is low is no later than the
-    // rewrite of its first window frame
+    // Every window frame of a covered accept taken while busy is low is read before its rewrite
     a_busy_premise :
     assert property (i_take && !o_busy && take_covered |-> finish_cycles <= rewrite_cycles);
 

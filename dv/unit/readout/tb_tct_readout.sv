@@ -137,6 +137,8 @@ module tb_tct_readout;
   int after_frames = 2;
   int word_limit = 4095;
   int latency = LATENCY;
+  int align = ALIGN;
+  int commit_align = ALIGN;
 
   // Settings of the commit in flight, applied at the write of its frame C
   int next_before = 2;
@@ -245,8 +247,23 @@ module tb_tct_readout;
     return words + frames + MASK_WORDS + 18;
   endfunction
 
+  // Largest time from the start of an event to the last record of a window frame at full load,
+  // less the two cycles per frame by which that frame's rewrite follows the first frame's
+  function automatic int frame_bound();
+    int frames;
+    int bound;
+    frames = before_frames + after_frames + 1;
+    bound  = 0;
+    for (int k = 0; k < frames; k++) begin
+      int words;
+      words = (FRAME_WORDS_FULL * (k + 1) < word_limit) ? FRAME_WORDS_FULL * (k + 1) : word_limit;
+      if (words + (k + 1) + 17 - 2 * k > bound) bound = words + (k + 1) + 17 - 2 * k;
+    end
+    return bound;
+  endfunction
+
   function automatic int busy_deadline();
-    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - latency - LATE_FRAMES - before_frames) -
+    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + align - latency - LATE_FRAMES - before_frames) -
         BUSY_MARGIN_CYCLES;
   endfunction
 
@@ -255,7 +272,7 @@ module tb_tct_readout;
     int cycles;
     int lead;
     lead   = int'($signed(frame_t'(frame - now)));
-    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + ALIGN) + BUSY_MARGIN_CYCLES;
+    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + align) + BUSY_MARGIN_CYCLES;
     return (cycles > 0) ? cycles : 0;
   endfunction
 
@@ -283,7 +300,8 @@ module tb_tct_readout;
       switch_hold = previous_settling ||
           (switch_hold && !(drained && !(previous_accept && !drop_event)));
     end
-    window_busy = !previous_reset && (switch_hold || drain_bound + event_bound() > busy_deadline());
+    window_busy = !previous_reset &&
+        (switch_hold || (outstanding > 0 && drain_bound + frame_bound() > busy_deadline()));
     window_busy_cycles += int'(window_busy);
     previous_reset = !rst_n;
     previous_accept = l1a_valid;
@@ -662,7 +680,9 @@ module tb_tct_readout;
     mon_clear = 1'b0;
     if (mon_snapshot) snapshot_request = 1'b0;
 
-    if (rst_n && synced && !phase && counter == frame_t'(next_release + ALIGN)) begin
+    // Release at the tb's delay. A lowered delay skips frames and a raised one pauses release.
+    if (rst_n && synced && !phase && int'(signed'(frame_t'(counter - next_release))) >= align) begin
+      next_release = frame_t'(counter - align);
       rel_valid = 1'b1;
       rel_frame = next_release;
       on_release(next_release);
@@ -757,8 +777,8 @@ module tb_tct_readout;
         stream.push_back(axis_tdata);
         if (axis_tlast) begin
           if (timing_rewrite && accepts.size() > 0) begin
-            rewrite_margin = 2 * (int'(frame_t'(accepts[0].frame - frame_t'(before_frames) +
-                INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - counter)));
+            rewrite_margin = 2 * (int'(frame_t'(accepts[0].frame + frame_t'(after_frames) +
+                INDEX_FRAMES + WORD_READY_FRAMES + align - counter)));
             if (rewrite_margin < closest_rewrite) closest_rewrite = rewrite_margin;
           end
           check_event(stream);
@@ -807,6 +827,8 @@ module tb_tct_readout;
     after_frames = 2;
     word_limit = 4095;
     latency = LATENCY;
+    align = ALIGN;
+    commit_align = ALIGN;
     switch_armed = 1'b0;
     switch_cycle = -100;
     old_allowed = 1'b0;
@@ -857,7 +879,7 @@ module tb_tct_readout;
     cfg.readout.after_frames = WINDOW_W'(after_value);
     cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
     cfg.run.latency = LATENCY_W'(latency_value);
-    cfg.run.align_delay = ALIGN_W'(ALIGN);
+    cfg.run.align_delay = ALIGN_W'(commit_align);
     next_before = before_value;
     next_after = after_value;
     next_limit = limit_value;
@@ -1177,6 +1199,81 @@ module tb_tct_readout;
     report(name);
   endtask
 
+  // Accepts for the oldest frame allowed at LATENCY 1,024, each sent once o_busy is low. Where the
+  // frame bound exceeds the deadline, o_busy falls only on an idle readout, and every such event
+  // loses the end of its window.
+  task automatic test_busy_idle(int before_value, int accepts_wanted);
+    string  name;
+    logic   bound_met;
+    int     waited;
+    int     longest;
+    int     lost_before;
+    frame_t frame;
+    name = $sformatf("idle busy %0d+%0d", before_value, before_value);
+
+    // Lower ALIGN_DELAY to 8 with the commit, then realign the releases, which skips 40 frames
+    commit_align = 8;
+    ready_percent = 100;
+    heavy = 1'b1;
+    commit_run(before_value, before_value, 4095, 1024);
+    align = commit_align;
+    run_frames(1024 + LATE_FRAMES + 40);
+    bound_met = frame_bound() <= busy_deadline();
+    $display("%s: event bound %0d, frame bound %0d, deadline %0d cycles", name, event_bound(),
+             frame_bound(), busy_deadline());
+    lost_before = lost_events;
+    longest = 0;
+    for (int k = 0; k < accepts_wanted; k++) begin
+      // Let the last accept reach o_busy, then wait for it to fall
+      step();
+      waited = 1;
+      while (busy && waited < 4 * event_bound()) begin
+        step();
+        waited++;
+      end
+      check(!busy, $sformatf("%s: o_busy still high %0d cycles after accept %0d", name, waited, k));
+      if (busy) break;
+      if (k > 0 && waited > longest) longest = waited;
+
+      // Send the accept and expect the window term to rise behind it
+      frame = frame_t'(counter - (latency + LATE_FRAMES - 1));
+      accept_now(frame, bound_met ? EXACT : LOSSY);
+      step();
+      check(busy, $sformatf("%s: o_busy low in the cycle after accept %0d", name, k));
+    end
+    check(longest <= event_bound() + 2, $sformatf(
+          "%s: o_busy stayed high %0d cycles behind an accept, event bound %0d",
+          name,
+          longest,
+          event_bound()
+          ));
+
+    // An idle readout lowers o_busy in the next cycle
+    drain(40000);
+    step();
+    check(!busy, $sformatf("%s: o_busy high on an idle readout", name));
+    $display("%s: %0d accepts, longest wait %0d cycles, %0d with DATA_LOST", name, accepts_wanted,
+             longest, lost_events - lost_before);
+    if (bound_met) begin
+      check(lost_events == lost_before, $sformatf("%s: an accept lost data", name));
+    end else begin
+      check(lost_events == lost_before + accepts_wanted, $sformatf(
+            "%s: %0d events with DATA_LOST, expected %0d",
+            name,
+            lost_events - lost_before,
+            accepts_wanted
+            ));
+    end
+
+    // Return to the usual settings, which pauses release for 40 frames
+    heavy = 1'b0;
+    commit_align = ALIGN;
+    commit(2, 2, 4095);
+    align = commit_align;
+    run_frames(ALIGN);
+    report(name);
+  endtask
+
   // An accept for a frame 600 frames ahead, then one for the oldest frame
   task automatic test_busy_early();
     start_full_load(2, 2, 4095);
@@ -1229,6 +1326,9 @@ module tb_tct_readout;
     test_busy_switch("switch to a wider window", 2, 4095, 12, 4095);
     test_busy_switch("switch to a higher word limit", 12, 100, 12, 4095);
     test_busy_early();
+    test_busy_idle(13, 6);
+    test_busy_idle(20, 6);
+    test_busy_idle(31, 6);
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -195,16 +195,23 @@ def check_events(tally, build, model, received):
         previous_trailer = seen.trailer
 
         # Records leave one a cycle from the first, so the bound is applied from the cycle before it
-        model.window_rule(event, seen.header if seen.first_record is None else seen.first_record - 1)
+        model.window_rule(event, seen.header if seen.first_record is None else seen.first_record - 1,
+                          full_load_header=seen.header)
         problem = compare_event(build, event, seen.words)
         tally.check(problem is None, f"{label}: {problem}")
 
 
 def block_switch(model, commit):
     """Cycle in which the block switches the readout to a commit, None when it never does"""
+    switch = model.switch_cycle(commit)
+
+    # Switch at the next frame written when a lowered ALIGN_DELAY skips frame C
+    if switch is None:
+        later = [model.ring_frames[frame][2] for frame in model.written_order if frame > commit.frame]
+        switch = min(later) if later else None
+
     # Shift the model's write by the ring write delay, because the model writes a row in the release
     # cycle of frame F + 30
-    switch = model.switch_cycle(commit)
     return None if switch is None else switch + RING_WRITE_DELAY
 
 
@@ -335,7 +342,7 @@ def check_busy(tally, build, model, stim, sent, received, trace):
         if bool(value) != rule[0]:
             wrong.append((cycle, value, rule))
     print(f"check: o_busy high in {high} cycles, {compared} cycles compared with the rule, {open_cycles} "
-          f"left open by the queue term", flush=True)
+          f"left open by the queue term, {len(wrong)} differ", flush=True)
     tally.check(compared > 0, "busy: no cycle compared with the rule")
     for cycle, value, (rule, drain, room, hold, waiting) in wrong[:REPORT_LIMIT]:
         tally.check(False, f"busy: cycle {cycle}: o_busy is {value}, the rule gives {int(rule)} "
@@ -423,7 +430,10 @@ def main():
 
     check_events(tally, build, model, received)
     lossy = sum(1 for event in model.events if event.absent is not None)
-    print(f"check: {lossy} events lose frames by the full-load bound at their own timing", flush=True)
+    whole = sum(1 for event in model.events if not event.lossy)
+    flagged = sum(1 for seen in received if seen.words[-1] >> LOST_BIT & 1)
+    print(f"check: {lossy} events lose frames by the full-load bound at their own timing, {whole} must come "
+          f"back whole, {flagged} came back with DATA_LOST", flush=True)
     check_guarantee(tally, model, stim, sent, received)
     check_busy(tally, build, model, stim, sent, received, trace)
     check_counters(tally, model, counters, received)

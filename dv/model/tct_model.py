@@ -761,14 +761,16 @@ class Model:
             if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
                 accept.lossy = True
 
-    def window_rule(self, accept, header=None):
+    def window_rule(self, accept, header=None, full_load_header=None):
         """Records that must arrive and the first that must be lost, by the bound of "Full load"
 
         Frame f is rewritten when frame f + INDEX_FRAMES is written, 2 * INDEX_FRAMES cycles after f.
         Its last record leaves in the header cycle plus the records up to it, so frames are kept while
         that stays ahead of the rewrite and the first frame behind it by more than the margin is lost.
         Prediction stops at a frame near the bound, because the reader then skips words. A header cycle
-        seen in a run replaces the model's own estimate.
+        seen in a run replaces the model's own estimate. When every window frame holds a full frame, the
+        header seen in a run is judged by the bound of "Full load" itself, which counts from the header
+        and allows HEADER_DELAY cycles before the rewrite.
         """
         s = accept.settings
         read = 0
@@ -776,7 +778,13 @@ class Model:
         accept.absent = None
         late_header = accept.fast_start + HEADER_SLACK if header is None else header
         early_header = accept.fast_start if header is None else header
-        for f in range(accept.frame - s.before, accept.frame + s.after + 1):
+        window = range(accept.frame - s.before, accept.frame + s.after + 1)
+        if full_load_header is not None and all(
+                f in self.ring_frames and self.ring_frames[f][3]
+                and len(self.ring_frames[f][1]) == self.build.full_frame_words for f in window):
+            late_header = full_load_header - HEADER_DELAY - WINDOW_MARGIN
+            early_header = full_load_header - HEADER_DELAY
+        for f in window:
             entry = self.ring_frames.get(f)
             if entry is None or not entry[3]:
                 break
@@ -795,6 +803,10 @@ class Model:
                 self.log(f"event {accept.number} of frame {accept.frame}: frame {f} is lost, "
                          f"its last record leaves {accept.fast_start + read - rewrite} cycles after the rewrite")
             break
+        else:
+            # Require the whole event when the header seen keeps every frame clear of its rewrite
+            if header is not None and not accept.unavailable:
+                accept.lossy = False
         accept.keep = min(keep, s.word_limit)
 
     def ready_cycle(self, accept):

@@ -120,6 +120,7 @@ module tb_tct_readout;
   frame_data pending_frames[frame_t];
   frame_data written[frame_t];
   logic released[frame_t];
+  longint release_cycle[frame_t];
   accept_t accepts[$];
   logic accept_request = 1'b0;
   frame_t accept_frame = '0;
@@ -167,6 +168,9 @@ module tb_tct_readout;
   int start_gaps = 0;
   longint last_event_cycle = 0;
   longint first_word_cycle = 0;
+  longint header_cycle = 0;
+  frame_t event_frame = '0;
+  int event_records = 0;
   logic [64:0] stall_word = '0;
 
   // Busy reference, one cycle behind so that the drop of each accept is known
@@ -428,6 +432,7 @@ module tb_tct_readout;
   function automatic void on_release(frame_t frame);
     frame_t final_frame;
     released[frame] = 1'b1;
+    release_cycle[frame] = cycle;
     if (released.exists(frame_t'(frame - EVAL_OFFSET))) make_frame(frame_t'(frame - EVAL_OFFSET));
     final_frame = frame_t'(frame - WORD_READY_FRAMES);
     if (pending_frames.exists(final_frame)) begin
@@ -506,6 +511,9 @@ module tb_tct_readout;
       return;
     end
     wanted = expected_event(words);
+    header_cycle = first_word_cycle;
+    event_frame = wanted.frame;
+    event_records = words.size() - 2 - MASK_WORDS;
     events_seen++;
     last_event_cycle = cycle;
     count_events++;
@@ -1233,6 +1241,7 @@ module tb_tct_readout;
       end
       check(!busy, $sformatf("%s: o_busy still high %0d cycles after accept %0d", name, waited, k));
       if (busy) break;
+      if (k > 0 && !bound_met) check_lone_event(name);
       if (k > 0 && waited > longest) longest = waited;
 
       // Send the accept and expect the window term to rise behind it
@@ -1252,6 +1261,7 @@ module tb_tct_readout;
     drain(40000);
     step();
     check(!busy, $sformatf("%s: o_busy high on an idle readout", name));
+    if (!bound_met) check_lone_event(name);
     $display("%s: %0d accepts, longest wait %0d cycles, %0d with DATA_LOST", name, accepts_wanted,
              longest, lost_events - lost_before);
     if (bound_met) begin
@@ -1273,6 +1283,40 @@ module tb_tct_readout;
     run_frames(ALIGN);
     report(name);
   endtask
+
+  // Records of a lone full-load event against the bound of "Full load": a window frame that meets
+  // it is sent whole, and the first one that misses it by more than four cycles is cut short
+  function automatic void check_lone_event(string name);
+    int frames;
+    int margin;
+    int sure_frames;
+    int possible_frames;
+    int delay;
+    frames = before_frames + after_frames + 1;
+    delay = int'(header_cycle - release_cycle[event_frame]);
+    sure_frames = 0;
+    possible_frames = 0;
+    for (int k = 0; k < frames; k++) begin
+      margin = 2 * (INDEX_FRAMES + WORD_READY_FRAMES - before_frames + k) + 7 -
+          (delay + FRAME_WORDS_FULL * (k + 1));
+      if (margin >= 0 && sure_frames == k) sure_frames++;
+      if (margin >= -4 && possible_frames == k) possible_frames++;
+    end
+    $display("%s: frame %0d, header %0d cycles after its release, %0d records, %0d to %0d frames",
+             name, event_frame, delay, event_records, sure_frames, possible_frames);
+    check(
+        event_records >= FRAME_WORDS_FULL * sure_frames &&
+          event_records < FRAME_WORDS_FULL * (possible_frames + 1),
+        $sformatf(
+        "%s: frame %0d sent %0d records, expected %0d to %0d whole frames of %0d",
+        name,
+        event_frame,
+        event_records,
+        sure_frames,
+        possible_frames,
+        FRAME_WORDS_FULL
+        ));
+  endfunction
 
   // An accept for a frame 600 frames ahead, then one for the oldest frame
   task automatic test_busy_early();

@@ -310,9 +310,15 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        compares the trailer with the rewrite of the first window frame, while the
        last record word only has to beat the rewrite of the last frame.
      - Medium
-     - Not fixed. The specification states that the rule is conservative there,
-       and the README lists it among the known issues.
-     - Not covered
+     - The window term compares the drain bound plus the frame bound ``P`` of
+       "Busy" with the deadline, that is the last record of the binding window
+       frame with that frame's own rewrite, and is low on an idle readout at
+       every setting. Where even a lone event cannot meet ``P <= D``, accepts
+       that obey ``o_busy`` are sent one at a time and the lost end of each is
+       flagged with ``DATA_LOST``.
+     - ``test-readout`` (``LATENCY`` 1,024, ``ALIGN_DELAY`` 8 and
+       ``BEFORE = AFTER`` of 13, 20 and 31, six accepts for the oldest frame
+       each, and an idle readout), assertion ``a_idle_window_low``
    * - 32
      - The trigger ring is read two frames ahead of the word's exit. At
        ``LATENCY = ALIGN_DELAY + 31`` the read is requested one cycle before
@@ -337,3 +343,21 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        the deadline is negative at every setting.
      - ``test-top-full_load_window_loss`` (the bound),
        ``test-top-busy_full_load_latency_max`` (the accept rate)
+   * - 34
+     - "Busy" gave no width for the drain bound ``Q`` and did not say that an
+       accept leaves ``Q`` unchanged once it reaches its top bit, so a model
+       could not follow the unit after many accepts for frames far ahead of the
+       counter.
+     - Low
+     - ``Q`` is an 18-bit count, and at 2^17 or more an accept leaves it as the
+       count-down step made it.
+     - Not covered, no test drives ``Q`` to 2^17
+   * - 35
+     - "Full load" said that frames ``F + 26`` to ``F + 31`` are lost at
+       ``LATENCY`` 1,024 and ``BEFORE = AFTER = 31`` without saying that the
+       accept arrives in counter frame ``F + LATENCY``. An accept for the oldest
+       frame allowed loses frames ``F - 3`` to ``F + 31``.
+     - Low
+     - Both cases are stated, the second under "Busy guarantee".
+     - ``test-readout`` (the 31 and 31 case expects ``DATA_LOST`` on every
+       event)

@@ -967,3 +967,14 @@ def test_lossy_event_comparison():
     assert compare_event(small, event, unflagged) is not None
     wrong = cut[:3] + [records[9]] + cut[4:]
     assert compare_event(small, event, wrong) is not None
+
+
+def test_switch_after_a_skipped_commit_frame():
+    from check_accepts import block_switch
+    written = {1377: (None, [], 950, True), 1378: (None, [], 952, True), 1449: (None, [], 1014, True),
+               1450: (None, [], 1016, True)}
+    model = SimpleNamespace(ring_frames=written, written_order=sorted(written),
+                            switch_cycle=lambda commit: written[commit.frame][2] if commit.frame in written else None)
+    assert block_switch(model, SimpleNamespace(frame=1378)) == 952 + readout.RING_WRITE_DELAY
+    assert block_switch(model, SimpleNamespace(frame=1408)) == 1014 + readout.RING_WRITE_DELAY
+    assert block_switch(model, SimpleNamespace(frame=1500)) is None

@@ -78,6 +78,54 @@ module tct_readout
   localparam logic [APB_ADDR_W-1:0] DROP_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(4);
   localparam logic [APB_ADDR_W-1:0] TRUNC_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(8);
 
+  // Registered inputs
+  logic                             phase;
+  frame_t                           frame;
+  logic                             rel_valid;
+  frame_t                           rel_frame;
+  logic                             synced;
+  logic                             cluster_valid;
+  frame_t                           cluster_frame;
+  logic                             cluster_top;
+  logic         [ MAX_CLUSTERS-1:0] cluster_rec_valid;
+  record_t      [ MAX_CLUSTERS-1:0] cluster_rec;
+  record_t      [ MAX_CLUSTERS-1:0] position_rec;
+  record_t      [ MAX_CLUSTERS-1:0] polar_rec;
+  logic                             single_valid;
+  frame_t                           single_frame;
+  logic                             single_top;
+  logic         [  NUM_SINGLES-1:0] single_fire;
+  record_t      [  NUM_SINGLES-1:0] single_rec;
+  logic                             pair_valid;
+  frame_t                           pair_frame;
+  logic         [    NUM_PAIRS-1:0] pair_fire;
+  record_t      [    NUM_PAIRS-1:0] pair_rec;
+  logic                             mc_valid;
+  frame_t                           mc_frame;
+  logic                             mult_fire;
+  record_t                          mult_rec;
+  calib_fire_t                      calib_fire;
+  record_t                          calib_rec;
+  logic                             l1a_valid;
+  frame_t                           l1a_frame;
+  logic                             axis_tready;
+  cfg_readout_t                     cfg_readout;
+  cfg_run_t                         cfg_run;
+  logic                             commit_pending;
+  frame_t                           commit_frame;
+  logic                             mon_snapshot;
+  logic                             mon_clear;
+  logic         [   APB_ADDR_W-1:0] mon_addr;
+
+  // Reader to output stage
+  logic                             stream_valid;
+  logic                             stream_ready;
+  record_t                          stream_data;
+  logic                             stream_last;
+  logic                             sent_valid;
+  logic                             sent_last;
+  logic                             sent_lost;
+
   // Gather to writer
   logic                             read_valid;
   frame_t                           read_frame;
@@ -144,15 +192,19 @@ module tct_readout
   logic                             drop_event_r;
   logic                             trunc_event_r;
 
-  // Write frame F at the release of F+30
-  assign read_valid = i_rel_valid;
-  assign read_frame = i_rel_frame - FRAME_W'(WORD_READY_FRAMES);
-
-  tct_readout_gather u_gather (
+  tct_readout_input u_input (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_phase            (i_phase),
+      .i_frame            (i_frame),
       .i_rel_valid        (i_rel_valid),
       .i_rel_frame        (i_rel_frame),
+      .i_synced           (i_synced),
+      .o_phase            (phase),
+      .o_frame            (frame),
+      .o_rel_valid        (rel_valid),
+      .o_rel_frame        (rel_frame),
+      .o_synced           (synced),
       .i_cluster_valid    (i_cluster_valid),
       .i_cluster_frame    (i_cluster_frame),
       .i_cluster_top      (i_cluster_top),
@@ -160,21 +212,96 @@ module tct_readout
       .i_cluster_rec      (i_cluster_rec),
       .i_position_rec     (i_position_rec),
       .i_polar_rec        (i_polar_rec),
+      .o_cluster_valid    (cluster_valid),
+      .o_cluster_frame    (cluster_frame),
+      .o_cluster_top      (cluster_top),
+      .o_cluster_rec_valid(cluster_rec_valid),
+      .o_cluster_rec      (cluster_rec),
+      .o_position_rec     (position_rec),
+      .o_polar_rec        (polar_rec),
       .i_single_valid     (i_single_valid),
       .i_single_frame     (i_single_frame),
       .i_single_top       (i_single_top),
       .i_single_fire      (i_single_fire),
       .i_single_rec       (i_single_rec),
+      .o_single_valid     (single_valid),
+      .o_single_frame     (single_frame),
+      .o_single_top       (single_top),
+      .o_single_fire      (single_fire),
+      .o_single_rec       (single_rec),
       .i_pair_valid       (i_pair_valid),
       .i_pair_frame       (i_pair_frame),
       .i_pair_fire        (i_pair_fire),
       .i_pair_rec         (i_pair_rec),
+      .o_pair_valid       (pair_valid),
+      .o_pair_frame       (pair_frame),
+      .o_pair_fire        (pair_fire),
+      .o_pair_rec         (pair_rec),
       .i_mc_valid         (i_mc_valid),
       .i_mc_frame         (i_mc_frame),
       .i_mult_fire        (i_mult_fire),
       .i_mult_rec         (i_mult_rec),
       .i_calib_fire       (i_calib_fire),
       .i_calib_rec        (i_calib_rec),
+      .o_mc_valid         (mc_valid),
+      .o_mc_frame         (mc_frame),
+      .o_mult_fire        (mult_fire),
+      .o_mult_rec         (mult_rec),
+      .o_calib_fire       (calib_fire),
+      .o_calib_rec        (calib_rec),
+      .i_l1a_valid        (i_l1a_valid),
+      .i_l1a_frame        (i_l1a_frame),
+      .i_axis_tready      (i_axis_tready),
+      .o_l1a_valid        (l1a_valid),
+      .o_l1a_frame        (l1a_frame),
+      .o_axis_tready      (axis_tready),
+      .i_cfg_readout      (i_cfg.readout),
+      .i_cfg_run          (i_cfg.run),
+      .i_commit_pending   (i_commit_pending),
+      .i_commit_frame     (i_commit_frame),
+      .o_cfg_readout      (cfg_readout),
+      .o_cfg_run          (cfg_run),
+      .o_commit_pending   (commit_pending),
+      .o_commit_frame     (commit_frame),
+      .i_mon_snapshot     (i_mon_snapshot),
+      .i_mon_clear        (i_mon_clear),
+      .i_mon_addr         (i_mon_addr),
+      .o_mon_snapshot     (mon_snapshot),
+      .o_mon_clear        (mon_clear),
+      .o_mon_addr         (mon_addr)
+  );
+
+  // Write frame F at the release of F+30
+  assign read_valid = rel_valid;
+  assign read_frame = rel_frame - FRAME_W'(WORD_READY_FRAMES);
+
+  tct_readout_gather u_gather (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rel_valid        (rel_valid),
+      .i_rel_frame        (rel_frame),
+      .i_cluster_valid    (cluster_valid),
+      .i_cluster_frame    (cluster_frame),
+      .i_cluster_top      (cluster_top),
+      .i_cluster_rec_valid(cluster_rec_valid),
+      .i_cluster_rec      (cluster_rec),
+      .i_position_rec     (position_rec),
+      .i_polar_rec        (polar_rec),
+      .i_single_valid     (single_valid),
+      .i_single_frame     (single_frame),
+      .i_single_top       (single_top),
+      .i_single_fire      (single_fire),
+      .i_single_rec       (single_rec),
+      .i_pair_valid       (pair_valid),
+      .i_pair_frame       (pair_frame),
+      .i_pair_fire        (pair_fire),
+      .i_pair_rec         (pair_rec),
+      .i_mc_valid         (mc_valid),
+      .i_mc_frame         (mc_frame),
+      .i_mult_fire        (mult_fire),
+      .i_mult_rec         (mult_rec),
+      .i_calib_fire       (calib_fire),
+      .i_calib_rec        (calib_rec),
       .i_read_valid       (read_valid),
       .i_read_frame       (read_frame),
       .o_frame_valid      (gather_valid),
@@ -188,7 +315,7 @@ module tct_readout
   tct_readout_writer u_writer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_phase         (i_phase),
+      .i_phase         (phase),
       .i_frame_valid   (gather_valid),
       .i_frame         (gather_frame),
       .i_frame_present (gather_present),
@@ -210,7 +337,7 @@ module tct_readout
   tct_readout_ring u_ring (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_phase      (i_phase),
+      .i_phase      (phase),
       .i_row_we     (row_we),
       .i_row        (row),
       .i_group_we   (group_we),
@@ -227,8 +354,8 @@ module tct_readout
 
   // Take the shadow when the write of frame C starts, while the commit is still pending, and
   // switch when frame C reaches the ring. Pending clears before the write completes.
-  assign commit_lag  = read_frame - i_commit_frame;
-  assign cfg_capture = read_valid && i_commit_pending && !staged_valid_r && !commit_lag[FRAME_W-1];
+  assign commit_lag  = read_frame - commit_frame;
+  assign cfg_capture = read_valid && commit_pending && !staged_valid_r && !commit_lag[FRAME_W-1];
   assign staged_lag  = step_frame - staged_frame_r;
   assign cfg_switch  = step && staged_valid_r && !staged_lag[FRAME_W-1];
 
@@ -245,7 +372,7 @@ module tct_readout
   always_ff @(posedge i_clk) begin
     if (cfg_capture) begin
       staged_frame_r <= read_frame;
-      staged_cfg_r   <= i_cfg.readout;
+      staged_cfg_r   <= cfg_readout;
     end
   end
 
@@ -268,8 +395,8 @@ module tct_readout
   tct_readout_queue u_queue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_l1a_valid     (i_l1a_valid),
-      .i_l1a_frame     (i_l1a_frame),
+      .i_l1a_valid     (l1a_valid),
+      .i_l1a_frame     (l1a_frame),
       .o_drop          (drop),
       .o_busy          (queue_busy),
       .i_written_valid (written_valid),
@@ -286,7 +413,7 @@ module tct_readout
   tct_readout_reader u_reader (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_phase        (i_phase),
+      .i_phase        (phase),
       .i_head_valid   (head_valid),
       .i_head_ready   (head_ready),
       .i_head_frame   (head_frame),
@@ -306,35 +433,54 @@ module tct_readout
       .o_index_re     (index_re),
       .o_index_addr   (index_addr),
       .i_index_entry  (index_entry),
-      .o_axis_tvalid  (o_axis_tvalid),
-      .o_axis_tdata   (o_axis_tdata),
-      .o_axis_tlast   (o_axis_tlast),
-      .i_axis_tready  (i_axis_tready),
+      .o_axis_tvalid  (stream_valid),
+      .o_axis_tdata   (stream_data),
+      .o_axis_tlast   (stream_last),
+      .i_axis_tready  (stream_ready),
       .o_event_done   (event_done),
       .o_event_flagged(event_flagged)
   );
 
+  tct_readout_output u_output (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (stream_valid),
+      .o_ready      (stream_ready),
+      .i_data       (stream_data),
+      .i_last       (stream_last),
+      .o_axis_tvalid(o_axis_tvalid),
+      .o_axis_tdata (o_axis_tdata),
+      .o_axis_tlast (o_axis_tlast),
+      .i_axis_tready(i_axis_tready),
+      .o_sent_valid (sent_valid),
+      .o_sent_last  (sent_last),
+      .o_sent_lost  (sent_lost)
+  );
+
+  // Feed the busy rule with the accepts and the stream as seen at the pins, both one cycle late, so
+  // that it runs one cycle behind the pins throughout
+
   tct_readout_busy u_busy (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_take         (i_l1a_valid && !drop),
-      .i_take_frame   (i_l1a_frame),
+      .i_take         (l1a_valid && !drop),
+      .i_take_frame   (l1a_frame),
       .i_queue_busy   (queue_busy),
       .o_busy         (o_busy),
-      .i_axis_tvalid  (o_axis_tvalid),
-      .i_axis_tready  (i_axis_tready),
-      .i_axis_tlast   (o_axis_tlast),
-      .i_axis_lost    (o_axis_tdata[53]),
+      .i_axis_tvalid  (sent_valid),
+      .i_axis_tready  (axis_tready),
+      .i_axis_tlast   (sent_last),
+      .i_axis_lost    (sent_lost),
       .i_before       (before_r),
       .i_after        (after_r),
       .i_word_limit   (word_limit_r),
-      .i_cfg_run      (i_cfg.run),
+      .i_cfg_run      (cfg_run),
       .i_cfg_capture  (cfg_capture),
       .i_cfg_switch   (cfg_switch),
-      .i_frame        (i_frame),
+      .i_frame        (frame),
       .i_written_valid(written_valid),
       .i_written_frame(written_frame),
-      .i_cfg_pending  (i_commit_pending || staged_valid_r)
+      .i_cfg_pending  (commit_pending || staged_valid_r)
   );
 
   // Count events, drops and flagged events
@@ -347,10 +493,10 @@ module tct_readout
       drop_snap_r   <= '0;
       trunc_snap_r  <= '0;
     end else begin
-      event_count_r <= (i_mon_clear ? '0 : event_count_r) + COUNTER_W'(event_done);
-      drop_count_r <= (i_mon_clear ? '0 : drop_count_r) + COUNTER_W'(drop);
-      trunc_count_r <= (i_mon_clear ? '0 : trunc_count_r) + COUNTER_W'(event_done && event_flagged);
-      if (i_mon_snapshot) begin
+      event_count_r <= (mon_clear ? '0 : event_count_r) + COUNTER_W'(event_done);
+      drop_count_r  <= (mon_clear ? '0 : drop_count_r) + COUNTER_W'(drop);
+      trunc_count_r <= (mon_clear ? '0 : trunc_count_r) + COUNTER_W'(event_done && event_flagged);
+      if (mon_snapshot) begin
         event_snap_r <= event_count_r;
         drop_snap_r  <= drop_count_r;
         trunc_snap_r <= trunc_count_r;
@@ -363,7 +509,7 @@ module tct_readout
     if (!i_rst_n) begin
       mon_rdata_r <= '0;
     end else begin
-      unique case (i_mon_addr)
+      unique case (mon_addr)
         EVENT_COUNT_ADDR: mon_rdata_r <= event_snap_r;
         DROP_COUNT_ADDR: mon_rdata_r <= drop_snap_r;
         TRUNC_COUNT_ADDR: mon_rdata_r <= trunc_snap_r;
@@ -397,26 +543,26 @@ module tct_readout
 
   // Releases come in phase 0 after sync
   a_release_phase :
-  assert property (i_rel_valid |-> !i_phase && i_synced);
+  assert property (rel_valid |-> !phase && synced);
 
   a_inputs_known :
   assert property (!$isunknown(
       {
-        i_rel_valid,
-        i_cluster_valid,
-        i_single_valid,
-        i_pair_valid,
-        i_mc_valid,
-        i_l1a_valid,
-        i_axis_tready,
-        i_mon_snapshot,
-        i_mon_clear
+        rel_valid,
+        cluster_valid,
+        single_valid,
+        pair_valid,
+        mc_valid,
+        l1a_valid,
+        axis_tready,
+        mon_snapshot,
+        mon_clear
       }
   ));
 
   // Shadow values hold while a commit is pending
   a_cfg_stable :
-  assert property (i_commit_pending && $past(i_commit_pending) |-> $stable(i_cfg.readout));
+  assert property (commit_pending && $past(commit_pending) |-> $stable(cfg_readout));
 `endif
 
 endmodule

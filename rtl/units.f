@@ -35,6 +35,8 @@ tct_position_delay.sv
 tct_position_geometry.sv
 tct_position_lane.sv
 tct_position_recip.sv
+tct_readout_input.sv
+tct_readout_output.sv
 tct_readout.sv
 tct_readout_gather.sv
 tct_readout_mask.sv

@@ -11,6 +11,8 @@
 ../../../rtl/tct_readout_mask.sv
 ../../../rtl/tct_readout_gather.sv
 ../../../rtl/tct_readout_reader.sv
+../../../rtl/tct_readout_input.sv
+../../../rtl/tct_readout_output.sv
 ../../../rtl/tct_readout.sv
 tct_readout_ref_pkg.sv
 tb_tct_readout.sv

@@ -167,7 +167,8 @@ module tb_tct_readout;
   longint first_word_cycle = 0;
   logic [64:0] stall_word = '0;
 
-  // Busy reference, one cycle behind so that the drop of each accept is known
+  // Busy reference, two cycles behind the pins: the unit takes each accept and sees each stream
+  // handshake one cycle late, and the drop of each accept is known one cycle after that
   localparam int LATE_FRAMES = 512;
   localparam int BUSY_MARGIN_CYCLES = 16;
   longint drain_bound = 0;
@@ -183,6 +184,12 @@ module tb_tct_readout;
   logic previous_trailer = 1'b0;
   frame_t previous_take_frame = '0;
   frame_t previous_counter = '0;
+  logic pin_reset = 1'b1;
+  logic pin_accept = 1'b0;
+  logic pin_stall = 1'b0;
+  logic pin_trailer = 1'b0;
+  frame_t pin_take_frame = '0;
+  frame_t pin_counter = '0;
   logic previous_settling = 1'b0;
   logic switch_hold = 1'b0;
 
@@ -286,11 +293,17 @@ module tb_tct_readout;
     window_busy = !previous_reset && (switch_hold || drain_bound + event_bound() > busy_deadline());
     window_busy_cycles += int'(window_busy);
     previous_reset = !rst_n;
-    previous_accept = l1a_valid;
-    previous_stall = axis_tvalid && !axis_tready;
-    previous_trailer = axis_tvalid && axis_tready && axis_tlast;
-    previous_take_frame = l1a_frame;
-    previous_counter = counter;
+    previous_accept = pin_accept && !pin_reset;
+    previous_stall = pin_stall;
+    previous_trailer = pin_trailer;
+    previous_take_frame = pin_take_frame;
+    previous_counter = pin_counter;
+    pin_reset = !rst_n;
+    pin_accept = l1a_valid;
+    pin_stall = axis_tvalid && !axis_tready;
+    pin_trailer = axis_tvalid && axis_tready && axis_tlast;
+    pin_take_frame = l1a_frame;
+    pin_counter = counter;
     previous_settling = cycle >= switch_cycle && cycle <= switch_cycle + 3;
   endfunction
 
@@ -420,9 +433,9 @@ module tb_tct_readout;
     if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD))
       pending_clear_cycle = cycle + 1;
 
-    // Records of frame C are written eight cycles after the release of C + 30
+    // Records of frame C are written nine cycles after the release of C + 30
     if (switch_armed && frame == frame_t'(commit_frame + WORD_READY_FRAMES)) begin
-      switch_cycle = cycle + 8;
+      switch_cycle = cycle + 9;
       switch_armed = 1'b0;
     end
   endfunction
@@ -891,8 +904,7 @@ module tb_tct_readout;
     expected = '{count_events, count_drops, count_trunc};
     for (int k = 0; k < 3; k++) begin
       mon_addr = MON_READOUT_BASE + APB_ADDR_W'(4 * k);
-      step();
-      step();
+      repeat (3) step();
       check(mon_rdata == expected[k], $sformatf(
             "counter %04h read %0d, expected %0d", mon_addr, mon_rdata, expected[k]));
       mon_addr = '0;
@@ -1098,6 +1110,10 @@ module tb_tct_readout;
     closest_rewrite = 2 * INDEX_FRAMES * 2;
     timing_rewrite = 1'b1;
     while (taken < 60) begin
+      // Let the last accept reach o_busy, two cycles after it, before the next one
+      if (taken > 0) begin
+        repeat (2) step();
+      end
       while (busy) begin
         step();
         busy_cycles++;
@@ -1136,9 +1152,10 @@ module tb_tct_readout;
   task automatic accept_oldest(string name);
     int waited;
     int lost_before;
-    // Let the last accept reach o_busy, which the tb samples before the clock edge updates it
-    step();
-    waited = 1;
+    // Let the last accept reach o_busy, two cycles after it, which the tb samples before the clock
+    // edge updates it
+    repeat (3) step();
+    waited = 3;
     while (busy) begin
       step();
       waited++;
@@ -1182,8 +1199,8 @@ module tb_tct_readout;
     start_full_load(2, 2, 4095);
     drain(20000);
     accept_now(frame_t'(counter + 600), LOSSY);
-    step();
-    check(busy, "early accept: o_busy low in the cycle after an accept 600 frames ahead");
+    repeat (2) step();
+    check(busy, "early accept: o_busy low two cycles after an accept 600 frames ahead");
     accept_oldest("early accept");
     heavy = 1'b0;
     commit(2, 2, 4095);

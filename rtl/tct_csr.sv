@@ -59,6 +59,9 @@ module tct_csr
 
   // A histogram read waits for the RAM row and then for the sum of its word and pending count
   localparam int HIST_WAITS = RAM_READ_LATENCY;
+
+  // A readout counter read waits for the unit to register the address before its read register
+  localparam int READOUT_WAITS = 1;
   localparam int WAIT_W = $clog2(HIST_WAITS + 1);
   localparam cfg_t CFG_RESET = cfg_reset();
   localparam cfg_run_t CFG_RUN_RESET = CFG_RESET.run;
@@ -123,6 +126,15 @@ module tct_csr
       hit = hit || addr == MON_COMPACT_BASE + APB_ADDR_W'(4 * k);
       hit = hit || addr == MON_READOUT_BASE + APB_ADDR_W'(4 * k);
       hit = hit || addr == MON_TIMEBASE_BASE + APB_ADDR_W'(4 * k);
+    end
+    return hit;
+  endfunction
+
+  function automatic logic readout_hit(input logic [APB_ADDR_W-1:0] addr);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < MON_UNIT_WORDS; k++) begin
+      hit = hit || addr == MON_READOUT_BASE + APB_ADDR_W'(4 * k);
     end
     return hit;
   endfunction
@@ -377,6 +389,8 @@ module tct_csr
       access_r <= setup || waiting;
       if (setup && setup_kind == ACCESS_HIST && !i_pwrite) begin
         wait_count_r <= WAIT_W'(HIST_WAITS);
+      end else if (setup && setup_kind == ACCESS_MONITOR && readout_hit(i_paddr) && !i_pwrite) begin
+        wait_count_r <= WAIT_W'(READOUT_WAITS);
       end else if (waiting) begin
         wait_count_r <= wait_count_r - 1'b1;
       end
@@ -603,8 +617,11 @@ module tct_csr
   a_wait_steps :
   assert property (waiting |=> wait_count_r == $past(wait_count_r) - 1'b1);
 
-  a_wait_histogram :
-  assert property (waiting |-> access_r && kind_r == ACCESS_HIST && !write_r);
+  a_wait_read :
+  assert property (waiting |-> access_r && !write_r && (kind_r == ACCESS_HIST || (kind_r ==
+      ACCESS_MONITOR && readout_hit(
+      addr_r
+  ))));
 
   a_access_tracked :
   assert property (access_r |-> i_psel && i_penable);

@@ -66,6 +66,7 @@ module tct_readout
     // Monitoring
     input  logic                  i_mon_snapshot,
     input  logic                  i_mon_clear,
+    input  logic                  i_mon_read,
     input  logic [APB_ADDR_W-1:0] i_mon_addr,
     output logic [APB_DATA_W-1:0] o_mon_rdata,
 
@@ -115,6 +116,7 @@ module tct_readout
   frame_t                           commit_frame;
   logic                             mon_snapshot;
   logic                             mon_clear;
+  logic                             mon_read;
   logic         [   APB_ADDR_W-1:0] mon_addr;
 
   // Reader to output stage
@@ -265,9 +267,11 @@ module tct_readout
       .o_commit_frame     (commit_frame),
       .i_mon_snapshot     (i_mon_snapshot),
       .i_mon_clear        (i_mon_clear),
+      .i_mon_read         (i_mon_read),
       .i_mon_addr         (i_mon_addr),
       .o_mon_snapshot     (mon_snapshot),
       .o_mon_clear        (mon_clear),
+      .o_mon_read         (mon_read),
       .o_mon_addr         (mon_addr)
   );
 
@@ -504,9 +508,11 @@ module tct_readout
     end
   end
 
-  // Read back the snapshots
+  // Read back the snapshots only in the cycle after a registered setup. The address arrives one
+  // cycle late, and an address still held on the bus would otherwise put a stale count on the
+  // merged read data of the next transfer.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !mon_read) begin
       mon_rdata_r <= '0;
     end else begin
       unique case (mon_addr)

@@ -91,9 +91,11 @@ module tct_readout_input
     // Monitoring
     input  logic                  i_mon_snapshot,
     input  logic                  i_mon_clear,
+    input  logic                  i_mon_read,
     input  logic [APB_ADDR_W-1:0] i_mon_addr,
     output logic                  o_mon_snapshot,
     output logic                  o_mon_clear,
+    output logic                  o_mon_read,
     output logic [APB_ADDR_W-1:0] o_mon_addr
 );
 
@@ -142,6 +144,7 @@ module tct_readout_input
 
   logic                            mon_snapshot_r;
   logic                            mon_clear_r;
+  logic                            mon_read_r;
   logic         [  APB_ADDR_W-1:0] mon_addr_r;
 
   // Register every pin with no reset and no gate in front, so that a pin drives flop D pins only.
@@ -192,6 +195,7 @@ module tct_readout_input
 
     mon_snapshot_r <= i_mon_snapshot;
     mon_clear_r <= i_mon_clear;
+    mon_read_r <= i_mon_read;
     mon_addr_r <= i_mon_addr;
   end
 
@@ -239,6 +243,7 @@ module tct_readout_input
 
   assign o_mon_snapshot = mon_snapshot_r && running_r;
   assign o_mon_clear = mon_clear_r && running_r;
+  assign o_mon_read = mon_read_r && running_r;
   assign o_mon_addr = mon_addr_r;
 
 `ifndef SYNTHESIS

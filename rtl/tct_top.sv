@@ -493,6 +493,7 @@ module tct_top
       .i_commit_frame     (commit_frame),
       .i_mon_snapshot     (mon_snapshot),
       .i_mon_clear        (mon_clear),
+      .i_mon_read         (mon_read),
       .i_mon_addr         (mon_addr),
       .o_busy             (busy),
       .o_axis_tvalid      (axis_tvalid),

@@ -25,6 +25,8 @@ module tct_tb_apb_master
   localparam int WAIT_LIMIT = 64;
   localparam int SNAPSHOT_WAIT = 4;
   localparam int HIST_WAIT_STATES = 3;
+  localparam int READOUT_WAIT_STATES = 1;
+  localparam int READOUT_COUNTERS = 3;
   localparam logic [APB_DATA_W-1:0] MON_SNAPSHOT = 32'h1;
 
   typedef struct {
@@ -113,13 +115,16 @@ module tct_tb_apb_master
     o_pstrb   = '0;
   endfunction
 
-  // Histogram bin reads take three wait states, every other transfer none
+  // Histogram bin reads take three wait states, readout counter reads one, every other transfer none
   function automatic int expected_wait_states(transfer_t transfer);
     int rate_end;
     int energy_end;
     rate_end   = int'(MON_HIST_RATE_BASE) + 4 * NUM_XTALS;
     energy_end = int'(MON_HIST_ENERGY_BASE) + 4 * HIST_BINS;
     if (transfer.write || transfer.addr[1:0] != 2'b00) return 0;
+    if (int'(transfer.addr) >= int'(MON_READOUT_BASE) &&
+        int'(transfer.addr) < int'(MON_READOUT_BASE) + 4 * READOUT_COUNTERS)
+      return READOUT_WAIT_STATES;
     if (int'(transfer.addr) >= int'(MON_HIST_RATE_BASE) && int'(transfer.addr) < rate_end)
       return HIST_WAIT_STATES;
     if (int'(transfer.addr) >= int'(MON_HIST_ENERGY_BASE) && int'(transfer.addr) < energy_end)

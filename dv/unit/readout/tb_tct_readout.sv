@@ -101,6 +101,8 @@ module tb_tct_readout;
   frame_t commit_frame = '0;
   logic mon_snapshot = 1'b0;
   logic mon_clear = 1'b0;
+  logic mon_read = 1'b0;
+  logic read_request = 1'b0;
   logic [APB_ADDR_W-1:0] mon_addr = '0;
   logic [APB_DATA_W-1:0] mon_rdata;
   logic drop_event;
@@ -237,6 +239,7 @@ module tb_tct_readout;
       .i_commit_frame     (commit_frame),
       .i_mon_snapshot     (mon_snapshot),
       .i_mon_clear        (mon_clear),
+      .i_mon_read         (mon_read),
       .i_mon_addr         (mon_addr),
       .o_mon_rdata        (mon_rdata),
       .o_drop_event       (drop_event),
@@ -674,6 +677,8 @@ module tb_tct_readout;
     mon_snapshot = rst_n && !phase && snapshot_request;
     mon_clear = 1'b0;
     if (mon_snapshot) snapshot_request = 1'b0;
+    mon_read = read_request;
+    read_request = 1'b0;
 
     if (rst_n && synced && !phase && counter == frame_t'(next_release + ALIGN)) begin
       rel_valid = 1'b1;
@@ -903,12 +908,16 @@ module tb_tct_readout;
     while (snapshot_request) step();
     expected = '{count_events, count_drops, count_trunc};
     for (int k = 0; k < 3; k++) begin
+      // The address stays on the bus after the setup cycle, as APB leaves it
       mon_addr = MON_READOUT_BASE + APB_ADDR_W'(4 * k);
+      read_request = 1'b1;
       repeat (3) step();
       check(mon_rdata == expected[k], $sformatf(
             "counter %04h read %0d, expected %0d", mon_addr, mon_rdata, expected[k]));
-      mon_addr = '0;
       step();
+      check(mon_rdata == '0, $sformatf(
+            "counter %04h read data %0d held after its read", mon_addr, mon_rdata));
+      mon_addr = '0;
     end
     check(drop_events == int'(count_drops) && trunc_events == int'(count_trunc), $sformatf(
           "%0d drop and %0d truncation pulses, expected %0d and %0d",

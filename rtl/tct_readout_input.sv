@@ -250,6 +250,10 @@ module tct_readout_input
   default clocking @(posedge i_clk);
   endclocking
 
+  default disable iff ($sampled(
+      !i_rst_n
+  ));
+
   // Strobes follow their pins one cycle late
   a_accept_late :
   assert property (running_r |-> o_l1a_valid == $past(i_l1a_valid));

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, RESET_PIN_DELAY, TYPE_CLUSTER, AmbiguousStimulus, cluster_seed_from_record, mask_words)
 from readout import (  # noqa: E402
-    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
+    BUSY_DELAY, RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
 import regs  # noqa: E402
 from tct_model import read_stimulus, run_model  # noqa: E402
 
@@ -255,7 +255,7 @@ def expected_busy(build, model, taken, received, end):
     expected = {RESET_PIN_DELAY: (False, 0, 0, False, 0)}
     latest_trailer = -1
     before = 0
-    for cycle in range(RESET_PIN_DELAY, end):
+    for cycle in range(RESET_PIN_DELAY + 1 - BUSY_DELAY, end):
         switched = False
         while switches and switches[0][0] <= cycle:
             settings = switches.pop(0)[1]
@@ -285,7 +285,7 @@ def expected_busy(build, model, taken, received, end):
         else:
             value = False
         room = deadline(build, settings) - event_bound(build, settings)
-        expected[cycle + 1] = (value, drain.value, room, drain.hold, possible)
+        expected[cycle + BUSY_DELAY] = (value, drain.value, room, drain.hold, possible)
     return expected
 
 

@@ -16,10 +16,10 @@ def event_words(build, before, after):
 HEADER_IDLE = (4, 5)
 
 # Cycles from the row write of frame F + AFTER, or from a later accept, to the header of a lone event
-HEADER_DELAY = 7
+HEADER_DELAY = 9
 
 # Cycle of the row write of frame F after the release of frame F + 30
-RING_WRITE_DELAY = 8
+RING_WRITE_DELAY = 9
 
 
 def event_cycles(build, before, after, idle):
@@ -67,6 +67,9 @@ def events_ahead_allowed(build, latency, align_delay, before, after):
 # which o_busy may still follow the old settings
 BUSY_MARGIN = 16
 SWITCH_CYCLES = 8
+
+# Cycles from an accept or a stream handshake at the pins to the o_busy that counts it
+BUSY_DELAY = 2
 
 # Waiting accepts at which the queue term asserts o_busy
 QUEUE_SPARE = 4

@@ -713,7 +713,7 @@ def test_full_load_event_size_and_stream_rate():
     assert (readout.event_words(large, 2, 2), readout.event_words(small, 2, 2)) == (213, 166)
     assert (readout.frames_per_accept(large, 2, 2), readout.frames_per_accept(small, 2, 2)) == (109, 85)
     assert readout.events_ahead_allowed(large, 1024, 8, 2, 2) == 8
-    assert readout.lone_header_cycles(1024, 8) == 2 * (1024 - 8) + 7
+    assert readout.lone_header_cycles(1024, 8) == 2 * (1024 - 8) + 9
 
 
 def test_full_load_window_loss():

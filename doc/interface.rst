@@ -1316,7 +1316,7 @@ Readout
 The record ring holds one row of ``ROW_WORDS`` words for each of the last
 ``INDEX_FRAMES`` frames written, frame ``F`` in row ``F mod INDEX_FRAMES``. The
 frame index holds the frame number and word count of every row. The records of
-frame ``F`` are written in one cycle, ``T_(F+30) + 8``, and can be read from the
+frame ``F`` are written in one cycle, ``T_(F+30) + 9``, and can be read from the
 next cycle on, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
 whatever their number. A frame whose ``F + 30`` is never released, because it was
 never released itself or because a lowered ``ALIGN_DELAY`` passed over
@@ -1330,7 +1330,8 @@ that finds the queue full is dropped and counted, and the next event sent carrie
 the ``L1A_DROPPED`` flag. Accepts are served in arrival order, each once the
 records of frame ``F + AFTER`` or of a later frame have been written. When no
 earlier accept waits, no event is being sent and ``i_axis_tready`` is high, the
-header leaves seven cycles after the later of the accept and that write. An
+header leaves nine cycles after the accept or eight cycles after that write,
+whichever is later. An
 accept must arrive no later than counter frame ``F + LATENCY + 512``. ``o_busy``
 tells the trigger supervisor to stop sending accepts, and is described under
 "Busy" below.
@@ -1417,12 +1418,12 @@ is complete when every earlier window frame was sent whole and
 
 .. code-block:: text
 
-    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k) + 7
+    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k) + 9
 
 The whole window is therefore complete when
-``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 7``. An accept for frame ``F``
+``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 9``. An accept for frame ``F``
 that arrives in phase 0 of counter frame ``F + LATENCY``, while the queue is
-empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 7``.
+empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 9``.
 Every event sent before it adds its word count and the four or five idle cycles
 that follow its header. A frame that misses the bound by more than four cycles is
 cut short and flagged as above, and one that misses it by four cycles or fewer may
@@ -1446,12 +1447,17 @@ Busy
 ~~~~
 
 ``o_busy`` is asserted in a cycle when either of two terms holds at the end of
-the cycle before:
+the cycle two cycles before it:
 
 - The queue term: ``L1A_DEPTH - 4`` or more accepts wait in the queue (1 or more
   in the formal build). The accept whose event is being sent no longer counts.
-- The window term: an accept taken in this cycle could lose part of its window
-  at the settings in force.
+- The window term: one more accept could lose part of its window at the
+  settings in force.
+
+The two-cycle delay comes from the readout unit, which registers the accept
+and the stream handshake at its inputs and holds both terms in registers. An
+accept therefore reaches ``o_busy`` two cycles after it arrives, and an accept
+that arrives in the cycle after another is judged without it.
 
 ``o_busy`` is low in reset and in the first cycle after it. The formal build has
 the queue term alone, because its deadline ``D`` below is negative at every
@@ -1487,6 +1493,13 @@ rewrite of its first window frame. ``R_F`` bounds the time an accept for frame
 frames ahead of the counter counts as behind it. ``BUSY_MARGIN`` covers
 the cycles between a row write and the reader's check, and the depth of the
 reader's pipeline.
+
+``D`` and ``R_F`` need no allowance for the registered inputs. The accept, the
+counter frame, the release that times the row writes and the stream handshake
+all reach the rule one cycle after the pins, so every interval that the rule
+compares keeps its length. The stream leaves one cycle after the reader reads
+it, so the trailer that ends ``Q`` now comes one cycle later after the last
+read of the ring, which errs on the safe side.
 
 ``Q`` is 0 after reset and is updated at the end of every cycle in two steps:
 
@@ -1531,11 +1544,14 @@ An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
   trigger word of frame ``F``, and no later than ``F + LATENCY + 512``.
 - Every frame of its window was released after the block took its sync.
 - ``i_axis_tready`` stays high from its arrival until its trailer leaves.
+- No other accept arrived in the cycle before it.
 - No commit is pending or waiting to switch at its arrival, and none switches
   before its trailer leaves. No realignment happens in that time.
 
-You can therefore stop accepts while ``o_busy`` is high and rely on every event
-of an accept taken while it is low. An accept sent earlier than counter frame
+You can therefore stop accepts while ``o_busy`` is high, send at most one
+accept in any two consecutive cycles, and rely on every event of an accept
+taken while ``o_busy`` is low. One accept per frame, as the trigger words leave,
+meets that spacing. An accept sent earlier than counter frame
 ``F + LATENCY`` is not covered itself, but its wait is counted in ``Q``, so it
 does not put the covered accepts behind it at risk.
 
@@ -1971,8 +1987,9 @@ APB transfers
 
 Every transfer completes in its first access cycle, without wait states, except
 a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes three
-wait states. ``PREADY`` is low in its first three access cycles and high in the
-fourth, which carries the data. A read returns the value that the register, counter or
+wait states, and a read of a readout counter (``EVENT_COUNT``,
+``L1A_DROP_COUNT`` or ``TRUNC_COUNT``), which takes one. ``PREADY`` is low in the
+access cycles of the wait states and high in the next, which carries the data. A read returns the value that the register, counter or
 bin held in the setup cycle. A write takes effect at the end of the access
 cycle, and its checks use the state of that cycle. A transfer completes with
 ``PSLVERR`` and changes nothing in these cases:
@@ -1989,8 +2006,8 @@ shadow copy.
 A transfer that is in progress when reset begins, or whose setup phase falls in a
 cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
 ``PENABLE`` high. It then completes as a transfer whose setup phase is the first
-cycle after reset, in the second cycle after reset, or in the fifth for a
-histogram read. It completes once, so a write held over reset takes effect at
+cycle after reset, in the second cycle after reset, in the third for a readout
+counter read, or in the fifth for a histogram read. It completes once, so a write held over reset takes effect at
 the end of that access cycle with the checks of that cycle, and never before
 reset. A read returns the state of the first cycle after reset.
 
@@ -2033,7 +2050,9 @@ where they coincide. Counter reads return the snapshot copy. Writing
 ``MON_CTRL.SNAPSHOT`` copies every counter at the next phase 0, and
 ``MON_CTRL.CLEAR`` clears every counter then. With both bits set, the snapshot
 takes the values before the clear. Events of the cycle in which the clear takes
-effect are counted after it. The histograms are cleared by the same write in the
+effect are counted after it. The readout counters take the snapshot and the
+clear one cycle later, because the readout unit registers them with the
+accepts and the stream that it counts. The histograms are cleared by the same write in the
 same cycle, but they have no snapshot copy (see Histograms).
 
 ``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``

@@ -512,7 +512,9 @@ module tct_readout
   // cycle late, and an address still held on the bus would otherwise put a stale count on the
   // merged read data of the next transfer.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !mon_read) begin
+    if (!i_rst_n) begin
+      mon_rdata_r <= '0;
+    end else if (!mon_read) begin
       mon_rdata_r <= '0;
     end else begin
       unique case (mon_addr)

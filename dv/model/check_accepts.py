@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, RESET_PIN_DELAY, TYPE_CLUSTER, AmbiguousStimulus, cluster_seed_from_record, mask_words)
 from readout import (  # noqa: E402
-    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, frame_bound, queue_level,
+    BUSY_DELAY, RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, frame_bound, queue_level,
     window_bound_met)
 import regs  # noqa: E402
 from tct_model import read_stimulus, run_model  # noqa: E402
@@ -227,6 +227,7 @@ def check_guarantee(tally, model, stim, sent, received):
     commits = commit_windows(model)
     checked = 0
     beyond = 0
+    arrivals = {cycle for cycle, _, _ in sent}
     for cycle, frame, busy in sent:
         if busy:
             continue
@@ -244,6 +245,7 @@ def check_guarantee(tally, model, stim, sent, received):
         covered = (event.frame + s.latency <= counter <= event.frame + s.latency + 512
                    and all(f in model.released and f >= model.sync_frame for f in window)
                    and stim.backpressure == 0
+                   and cycle - 1 not in arrivals
                    and not any(access <= cycle and (switch is None or switch >= cycle)
                                for access, switch in commits)
                    and not any(switch is not None and cycle <= switch <= seen.trailer for _, switch in commits))
@@ -276,7 +278,7 @@ def expected_busy(build, model, taken, received, end):
     expected = {RESET_PIN_DELAY: (False, 0, 0, False, 0)}
     latest_trailer = -1
     before = 0
-    for cycle in range(RESET_PIN_DELAY, end):
+    for cycle in range(RESET_PIN_DELAY + 1 - BUSY_DELAY, end):
         switched = False
         while switches and switches[0][0] <= cycle:
             settings = switches.pop(0)[1]
@@ -306,7 +308,7 @@ def expected_busy(build, model, taken, received, end):
         else:
             value = False
         room = deadline(build, settings) - frame_bound(build, settings)
-        expected[cycle + 1] = (value, drain.value, room, drain.hold, possible)
+        expected[cycle + BUSY_DELAY] = (value, drain.value, room, drain.hold, possible)
     return expected
 
 

@@ -978,3 +978,27 @@ def test_switch_after_a_skipped_commit_frame():
     assert block_switch(model, SimpleNamespace(frame=1378)) == 952 + readout.RING_WRITE_DELAY
     assert block_switch(model, SimpleNamespace(frame=1408)) == 1014 + readout.RING_WRITE_DELAY
     assert block_switch(model, SimpleNamespace(frame=1500)) is None
+
+
+def test_full_load_window_rule_of_a_lone_event():
+    from tct_model import Accept, Model, Stimulus
+    large = BUILDS["large"]
+    words = large.full_frame_words
+    model = Model(large, Stimulus(100), verbose=False)
+    frame, release = 5000, 20000
+
+    # Write every window frame at full load in the release cycle of F + 30, two cycles a frame
+    for side in (13, 20, 31):
+        s = readout_settings(1024, 8, side, side)
+        model.ring_frames = {f: (0, [f] * words, release + 2 * (f - frame + 30), True)
+                             for f in range(frame - side, frame + side + 1)}
+        header = release + readout.lone_header_cycles(1024, 8)
+        accept = Accept(frame, header - 9, fast_start=header)
+        accept.settings = s
+        model.window_rule(accept, header + 5, full_load_header=header)
+        lost = lost_frames(large, readout.lone_header_cycles(1024, 8), side, side)
+        if lost:
+            assert accept.lost and accept.keep == words * (lost[0] + side)
+            assert accept.absent == words * (lost[0] + side + 1) - 1
+        else:
+            assert not accept.lossy and accept.absent is None and accept.keep == words * (2 * side + 1)

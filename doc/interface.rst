@@ -1372,7 +1372,7 @@ Readout
 The record ring holds one row of ``ROW_WORDS`` words for each of the last
 ``INDEX_FRAMES`` frames written, frame ``F`` in row ``F mod INDEX_FRAMES``. The
 frame index holds the frame number and word count of every row. The records of
-frame ``F`` are written in one cycle, ``T_(F+30) + 8``, and can be read from the
+frame ``F`` are written in one cycle, ``T_(F+30) + 9``, and can be read from the
 next cycle on, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
 whatever their number. A frame whose ``F + 30`` is never released, because it was
 never released itself or because a lowered ``ALIGN_DELAY`` passed over
@@ -1386,7 +1386,8 @@ that finds the queue full is dropped and counted, and the next event sent carrie
 the ``L1A_DROPPED`` flag. Accepts are served in arrival order, each once the
 records of frame ``F + AFTER`` or of a later frame have been written. When no
 earlier accept waits, no event is being sent and ``i_axis_tready`` is high, the
-header leaves seven cycles after the later of the accept and that write. An
+header leaves nine cycles after the accept or eight cycles after that write,
+whichever is later. An
 accept must arrive no later than counter frame ``F + LATENCY + 512``. ``o_busy``
 tells the trigger supervisor to stop sending accepts, and is described under
 "Busy" below.
@@ -1473,20 +1474,20 @@ is complete when every earlier window frame was sent whole and
 
 .. code-block:: text
 
-    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k) + 7
+    c + W * (k + 1) <= 2 * (INDEX_FRAMES + 30 - BEFORE + k) + 9
 
 The whole window is therefore complete when
-``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 7``. An accept for frame ``F``
+``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 9``. An accept for frame ``F``
 that arrives in phase 0 of counter frame ``F + LATENCY``, while the queue is
-empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 7``.
+empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 9``.
 Every event sent before it adds its word count and the four or five idle cycles
 that follow its header. A frame that misses the bound by more than four cycles is
 cut short and flagged as above, and one that misses it by four cycles or fewer may
 go either way.
 
 For example, at ``LATENCY`` 1,024 with ``BEFORE = AFTER = 31`` and
-``ALIGN_DELAY`` 8, frames ``F + 26`` to ``F + 31`` are lost at full load even
-with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
+``ALIGN_DELAY`` 8, an accept that arrives in counter frame ``F + LATENCY`` loses
+frames ``F + 26`` to ``F + 31`` at full load even with an empty queue. With ``BEFORE = AFTER = 2`` at ``LATENCY`` 1,024, an event
 is complete when at most eight events are sent before it, the one in progress
 included. At ``LATENCY`` 128 every accept that enters the queue is complete at a
 window of five frames. ``o_busy`` keeps the supervisor from queueing an accept
@@ -1502,21 +1503,34 @@ Busy
 ~~~~
 
 ``o_busy`` is asserted in a cycle when either of two terms holds at the end of
-the cycle before:
+the cycle two cycles before it:
 
 - The queue term: ``L1A_DEPTH - 4`` or more accepts wait in the queue (1 or more
   in the formal build). The accept whose event is being sent no longer counts.
-- The window term: an accept taken in this cycle could lose part of its window
-  at the settings in force.
+- The window term: one more accept, for the oldest frame allowed, could lose
+  part of its window at the settings in force, and the readout is not idle.
+
+The two-cycle delay comes from the readout unit, which registers the accept
+and the stream handshake at its inputs and holds both terms in registers. An
+accept therefore reaches ``o_busy`` two cycles after it arrives, and an accept
+that arrives in the cycle after another is judged without it.
 
 ``o_busy`` is low in reset and in the first cycle after it. The formal build has
 the queue term alone, because its deadline ``D`` below is negative at every
 setting.
 
-The window term compares a drain bound ``Q`` with a deadline ``D``. ``Q`` is an
-upper bound, in cycles, on the time until every event already accepted has sent
-its trailer. Every event is counted with the same bound ``E``, whatever records
-it turns out to hold, and the quantities are:
+The readout is idle at the end of a cycle when every accepted event has sent
+its trailer by the end of that cycle and no accept was taken in it. An accept
+counts from the cycle it is taken, whether it waits in the queue or its event is
+being sent.
+
+The window term compares a drain bound ``Q`` and a frame bound ``P`` with a
+deadline ``D``. ``Q`` is an upper bound, in cycles, on the time until every
+event already accepted has sent its trailer. Every event is counted with the
+same event bound ``E``, whatever records it turns out to hold. ``P`` bounds the
+time from the start of an event to the last record word of any window frame,
+less the time by which that frame is rewritten after the first window frame.
+The quantities are:
 
 .. list-table::
    :header-rows: 1
@@ -1526,6 +1540,10 @@ it turns out to hold, and the quantities are:
    * - Event bound ``E``
      - ``min(W * n, WORD_LIMIT) + n + MASK_WORDS + 18``, with
        ``n = BEFORE + AFTER + 1``
+   * - Frame bound ``P``
+     - ``min(W * n, WORD_LIMIT) - j + 18``, with
+       ``j = min(n - 1, floor((WORD_LIMIT - 1) / W))``, or ``j = 0`` when
+       ``WORD_LIMIT`` is 0
    * - Deadline ``D``
      - ``2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512 - BEFORE) - BUSY_MARGIN``
    * - Wait bound ``R_F``
@@ -1533,33 +1551,61 @@ it turns out to hold, and the quantities are:
    * - ``BUSY_MARGIN``
      - 16
 
-``W`` is the full-load frame size given under "Full load". ``E`` bounds the cycles from the moment an event can start to
-the cycle its trailer leaves, header, mask words, trailer and the reader's own
-gaps included. ``D`` is the time from the arrival of an accept for the oldest
-frame still allowed, ``F = X - LATENCY - 512`` in counter frame ``X``, to the
-rewrite of its first window frame. ``R_F`` bounds the time an accept for frame
-``F`` that arrives in counter frame ``X`` waits for its window to be written.
-``F - X`` is taken as a signed 16-bit difference, so a frame more than 32,767
-frames ahead of the counter counts as behind it. ``BUSY_MARGIN`` covers
-the cycles between a row write and the reader's check, and the depth of the
-reader's pipeline.
+``W`` is the full-load frame size given under "Full load". ``E`` bounds the
+cycles from the moment an event can start to the cycle its trailer leaves,
+header, mask words, trailer and the reader's own gaps included. ``D`` is the
+time from the arrival of an accept for the oldest frame still allowed,
+``F = X - LATENCY - 512`` in counter frame ``X``, to the rewrite of its first
+window frame. ``R_F`` bounds the time an accept for frame ``F`` that arrives in
+counter frame ``X`` waits for its window to be written. ``F - X`` is taken as a
+signed 16-bit difference, so a frame more than 32,767 frames ahead of the
+counter counts as behind it. ``BUSY_MARGIN`` covers the cycles between a row
+write and the reader's check, and the depth of the reader's pipeline.
 
-``Q`` is 0 after reset and is updated at the end of every cycle in two steps:
+``P`` is the largest, over the window frames ``k = 0`` to ``n - 1``, of
+``min(W * (k + 1), WORD_LIMIT) + (k + 1) + 17 - 2 * k``. That is the header,
+the reader's gaps and every record up to the last one of window frame ``k`` at
+full load, less the two cycles per frame by which frame ``k`` is rewritten after
+frame 0. Because ``W`` is at least 2, the largest term is that of frame ``j``,
+the window frame that holds record number ``WORD_LIMIT`` at full load, or the
+last window frame when the full-load window holds no more than ``WORD_LIMIT``
+records. Without a word limit, ``P`` is ``(W - 1) * n + 19``. Mask words and the
+trailer are not read from the ring and do not count in ``P``.
+
+``D`` and ``R_F`` need no allowance for the registered inputs. The accept, the
+counter frame, the release that times the row writes and the stream handshake
+all reach the rule one cycle after the pins, so every interval that the rule
+compares keeps its length. The stream leaves one cycle after the reader reads
+it, so the trailer that ends ``Q`` now comes one cycle later after the last
+read of the ring, which errs on the safe side.
+
+``Q`` is an 18-bit count that is 0 after reset and is updated at the end of every
+cycle in two steps:
 
 1. When every event accepted in earlier cycles has sent its trailer by the end
-   of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream stalled in the
-   cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and it never falls
-   below 0.
+   of this cycle, ``Q`` becomes 0. Otherwise ``Q`` falls by 1, unless the stream
+   stalled in the cycle (``o_axis_tvalid`` high and ``i_axis_tready`` low), and
+   it never falls below 0.
 2. When an accept for frame ``F`` was taken in the cycle, ``Q`` becomes
-   ``max(Q, R_F) + E``. A dropped accept is not taken.
+   ``max(Q, R_F) + E``, with ``Q`` from step 1. A dropped accept is not taken.
+   When ``Q`` was 2^17 or more at the start of the cycle, the accept leaves
+   ``Q`` as step 1 made it instead, to avoid a wrap.
 
-The window term is ``Q + E > D``, with ``Q`` as updated, or the switch hold
-``H`` described below. The oldest frame is the worst case, because its records
-are all written, so it can start as soon as the events before it have been sent,
-and its window is the first to be rewritten. A newer frame can wait up to
-``R_F`` for its records, and its window is rewritten two cycles later per frame,
-which covers that wait. An accept for a frame ahead of the counter can wait
-longer, and ``R_F`` counts that wait for the accepts behind it.
+The window term is ``Q + P > D`` with ``Q`` as updated, while the readout is not
+idle, or the switch hold ``H`` described below. ``E``, ``P`` and ``D`` are
+compared as signed numbers, so a negative ``D`` asserts the term whenever the
+readout is not idle. The oldest frame is the worst case, because its records
+are all written, so it can start as soon as the events before it have been
+sent, and its window is the first to be rewritten. A newer frame can wait up to
+``R_F`` for its records, and each of its window frames is rewritten two cycles
+later per frame, which covers that wait. An accept for a frame ahead of the
+counter can wait longer, and ``R_F`` counts that wait for the accepts behind it.
+
+Apart from the switch hold, the window term is low in the cycle after an idle
+cycle, whatever ``P`` and ``D`` are, so ``o_busy`` never stays asserted on an
+idle readout for longer than that hold. An accept taken while the readout is
+idle starts its event as soon as its window is written. Where ``P > D``, even
+such a lone event can lose the end of its window (see "Busy guarantee").
 
 The rule takes ``BEFORE``, ``AFTER``, ``WORD_LIMIT``, ``LATENCY`` and
 ``ALIGN_DELAY`` from the commit that the readout switches to at the write of
@@ -1570,12 +1616,14 @@ left:
 
 - ``H`` is set at the end of the cycle in which the readout switches and at the
   end of each of the three cycles after it.
-- In later cycles, ``H`` is cleared at the end of a cycle in which every event
-  accepted in earlier cycles has sent its trailer and no accept was taken.
+- In later cycles, ``H`` is cleared at the end of a cycle in which the readout
+  is idle.
 
-``H`` is clear after reset. A test may rely on ``o_busy`` following the rule to
-the cycle, except in the eight cycles after the write of frame ``C``. Accepts
-in reset are ignored and are not taken.
+``H`` is clear after reset. The window term is therefore low in the cycle after
+any idle cycle that is neither the cycle of a switch nor one of the three cycles
+after it. The busy unit checks that with an assertion. A test may rely on
+``o_busy`` following the rule to the cycle, except in the eight cycles after
+the write of frame ``C``. Accepts in reset are ignored and are not taken.
 
 Busy guarantee
 ~~~~~~~~~~~~~~
@@ -1583,15 +1631,19 @@ Busy guarantee
 An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
 ``DATA_LOST`` when all of these hold:
 
+- ``P <= D`` at the settings in force.
 - It arrives in counter frame ``F + LATENCY`` or later, that is not before the
   trigger word of frame ``F``, and no later than ``F + LATENCY + 512``.
 - Every frame of its window was released after the block took its sync.
 - ``i_axis_tready`` stays high from its arrival until its trailer leaves.
+- No other accept arrived in the cycle before it.
 - No commit is pending or waiting to switch at its arrival, and none switches
   before its trailer leaves. No realignment happens in that time.
 
-You can therefore stop accepts while ``o_busy`` is high and rely on every event
-of an accept taken while it is low. An accept sent earlier than counter frame
+You can therefore stop accepts while ``o_busy`` is high, send at most one
+accept in any two consecutive cycles, and rely on every event of an accept
+taken while ``o_busy`` is low. One accept per frame, as the trigger words leave,
+meets that spacing. An accept sent earlier than counter frame
 ``F + LATENCY`` is not covered itself, but its wait is counted in ``Q``, so it
 does not put the covered accepts behind it at risk.
 
@@ -1601,21 +1653,30 @@ so ``o_busy`` stays asserted for as long as the waiting events still need, and
 an accept taken after the stall while ``o_busy`` is low is covered again once
 ``i_axis_tready`` stays high.
 
-When ``E > D``, ``o_busy`` stays asserted. Note that the rule is conservative
-there. It compares the trailer with the rewrite of the first window frame,
-whereas each later window frame is rewritten two cycles per frame later and the
-mask words and trailer need no ring, so a lone accept for the oldest frame can
-still be complete. At ``ALIGN_DELAY`` 8 in the large build, every window
-up to 63 frames passes at ``LATENCY`` 287 or less, and at ``LATENCY`` 1,024 the
-largest symmetric window that passes is ``BEFORE = AFTER = 12``.
+``P <= D`` is the window bound. Without a word limit it reads
 
-With ``o_busy`` obeyed at full load, you can take at least one accept per ``E``
-cycles on average. At a five-frame window that is one accept per 117 frames (94
-in the small build), against the one per about 109 frames (85) that the stream
-sustains, because ``E`` allows for the reader's gaps. At ``LATENCY`` 1,024 and
-``ALIGN_DELAY`` 8 with a five-frame window, ``D - E`` is 846 cycles, so an
-accept is taken while three full-load events and most of a fourth are still to
-be sent.
+.. code-block:: text
+
+    (W - 1) * n + 2 * BEFORE + 35 <= 2 * (INDEX_FRAMES + 30 + ALIGN_DELAY - LATENCY - 512)
+
+At ``ALIGN_DELAY`` 8 in the large build, every window up to 63 frames meets it at
+``LATENCY`` 360 or less, and at ``LATENCY`` 1,024 the largest symmetric window
+that meets it is ``BEFORE = AFTER = 13``. Where the bound is not met, ``o_busy``
+falls only when the readout is idle, so accepts that obey it are sent one at a
+time. An accept for a frame late in its allowed range can then lose the end of
+its window at full load, and the frames lost are left out and flagged with
+``DATA_LOST`` as under "Full load". At ``LATENCY`` 1,024 and ``ALIGN_DELAY`` 8,
+a lone full-load event for the oldest frame allowed loses frames ``F + 9`` to
+``F + 20`` at ``BEFORE = AFTER = 20``, and ``F - 3`` to ``F + 31`` at
+``BEFORE = AFTER = 31``.
+
+With ``o_busy`` obeyed at full load and the bound met, you can take at least one
+accept per ``E`` cycles on average. At a five-frame window that is one accept per
+117 frames (94 in the small build), at ``LATENCY`` 128 and 1,024 alike, against
+the one per about 109 frames (85) that the stream sustains, because ``E`` allows
+for the reader's gaps. At ``LATENCY`` 1,024 and ``ALIGN_DELAY`` 8 with a
+five-frame window, ``D - P`` is 876 cycles, so an accept is taken while three
+full-load events and most of a fourth are still to be sent.
 
 Configuration
 -------------
@@ -2027,8 +2088,9 @@ APB transfers
 
 Every transfer completes in its first access cycle, without wait states, except
 a read of a histogram bin (``HIST_RATE`` or ``HIST_ENERGY``), which takes three
-wait states. ``PREADY`` is low in its first three access cycles and high in the
-fourth, which carries the data. A read returns the value that the register, counter or
+wait states, and a read of a readout counter (``EVENT_COUNT``,
+``L1A_DROP_COUNT`` or ``TRUNC_COUNT``), which takes one. ``PREADY`` is low in the
+access cycles of the wait states and high in the next, which carries the data. A read returns the value that the register, counter or
 bin held in the setup cycle. A write takes effect at the end of the access
 cycle, and its checks use the state of that cycle. A transfer completes with
 ``PSLVERR`` and changes nothing in these cases:
@@ -2045,8 +2107,8 @@ shadow copy.
 A transfer that is in progress when reset begins, or whose setup phase falls in a
 cycle in reset, is held with ``PREADY`` low while the master keeps ``PSEL`` and
 ``PENABLE`` high. It then completes as a transfer whose setup phase is the first
-cycle after reset, in the second cycle after reset, or in the fifth for a
-histogram read. It completes once, so a write held over reset takes effect at
+cycle after reset, in the second cycle after reset, in the third for a readout
+counter read, or in the fifth for a histogram read. It completes once, so a write held over reset takes effect at
 the end of that access cycle with the checks of that cycle, and never before
 reset. A read returns the state of the first cycle after reset.
 
@@ -2091,7 +2153,9 @@ where they coincide. Counter reads return the snapshot copy. Writing
 ``MON_CTRL.SNAPSHOT`` copies every counter at the next phase 0, and
 ``MON_CTRL.CLEAR`` clears every counter then. With both bits set, the snapshot
 takes the values before the clear. Events of the cycle in which the clear takes
-effect are counted after it. The histograms are cleared by the same write in the
+effect are counted after it. The readout counters take the snapshot and the
+clear one cycle later, because the readout unit registers them with the
+accepts and the stream that it counts. The histograms are cleared by the same write in the
 same cycle, but they have no snapshot copy (see Histograms).
 
 ``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``

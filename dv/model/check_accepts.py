@@ -11,7 +11,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from build import (  # noqa: E402
     BUILDS, RESET_PIN_DELAY, TYPE_CLUSTER, AmbiguousStimulus, cluster_seed_from_record, mask_words)
 from readout import (  # noqa: E402
-    RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, queue_level)
+    BUSY_DELAY, RING_WRITE_DELAY, SWITCH_CYCLES, DrainBound, deadline, event_bound, frame_bound, queue_level,
+    window_bound_met)
 import regs  # noqa: E402
 from tct_model import read_stimulus, run_model  # noqa: E402
 
@@ -19,6 +20,13 @@ TRUNC_BIT = 54
 LOST_BIT = 53
 COUNT_MASK = 0xFFFF
 REPORT_LIMIT = 10
+
+# Past the window bound o_busy falls only on an idle readout. The next accept then follows a trailer within
+# the idle cycle, the cycle in which o_busy falls and the wait for the next trigger word, with one to spare.
+LONE_ACCEPT_GAP = 4
+
+# Fewest accepts a busy-gated case must have room for, so that an o_busy stuck high fails it
+MIN_ACCEPTS = 2
 
 # The ports do not show when the reader takes an event from the queue, only when its header leaves.
 # The queue term is left unchecked in the cycles in which it depends on a take up to this many cycles
@@ -187,16 +195,23 @@ def check_events(tally, build, model, received):
         previous_trailer = seen.trailer
 
         # Records leave one a cycle from the first, so the bound is applied from the cycle before it
-        model.window_rule(event, seen.header if seen.first_record is None else seen.first_record - 1)
+        model.window_rule(event, seen.header if seen.first_record is None else seen.first_record - 1,
+                          full_load_header=seen.header)
         problem = compare_event(build, event, seen.words)
         tally.check(problem is None, f"{label}: {problem}")
 
 
 def block_switch(model, commit):
     """Cycle in which the block switches the readout to a commit, None when it never does"""
+    switch = model.switch_cycle(commit)
+
+    # Switch at the next frame written when a lowered ALIGN_DELAY skips frame C
+    if switch is None:
+        later = [model.ring_frames[frame][2] for frame in model.written_order if frame > commit.frame]
+        switch = min(later) if later else None
+
     # Shift the model's write by the ring write delay, because the model writes a row in the release
     # cycle of frame F + 30
-    switch = model.switch_cycle(commit)
     return None if switch is None else switch + RING_WRITE_DELAY
 
 
@@ -211,6 +226,8 @@ def check_guarantee(tally, model, stim, sent, received):
     dropped = set(model.drops)
     commits = commit_windows(model)
     checked = 0
+    beyond = 0
+    arrivals = {cycle for cycle, _, _ in sent}
     for cycle, frame, busy in sent:
         if busy:
             continue
@@ -228,17 +245,23 @@ def check_guarantee(tally, model, stim, sent, received):
         covered = (event.frame + s.latency <= counter <= event.frame + s.latency + 512
                    and all(f in model.released and f >= model.sync_frame for f in window)
                    and stim.backpressure == 0
+                   and cycle - 1 not in arrivals
                    and not any(access <= cycle and (switch is None or switch >= cycle)
                                for access, switch in commits)
                    and not any(switch is not None and cycle <= switch <= seen.trailer for _, switch in commits))
         if not covered:
+            continue
+        if not window_bound_met(model.build, s):
+            # Past the window bound only the full-load bound of check_events decides which frames are lost
+            beyond += 1
             continue
         checked += 1
         tally.check(not seen.words[-1] >> LOST_BIT & 1,
                     f"guarantee: the accept for frame {frame} in cycle {cycle}, taken while o_busy was low, "
                     f"came back with DATA_LOST (header in cycle {seen.header}, {len(seen.words)} words, "
                     f"trailer {seen.words[-1]:016x})")
-    print(f"check: {checked} accepts taken while o_busy was low fall under the guarantee", flush=True)
+    print(f"check: {checked} accepts taken while o_busy was low fall under the guarantee, {beyond} more "
+          f"would but for P > D", flush=True)
 
 
 def expected_busy(build, model, taken, received, end):
@@ -255,7 +278,7 @@ def expected_busy(build, model, taken, received, end):
     expected = {RESET_PIN_DELAY: (False, 0, 0, False, 0)}
     latest_trailer = -1
     before = 0
-    for cycle in range(RESET_PIN_DELAY, end):
+    for cycle in range(RESET_PIN_DELAY + 1 - BUSY_DELAY, end):
         switched = False
         while switches and switches[0][0] <= cycle:
             settings = switches.pop(0)[1]
@@ -284,8 +307,8 @@ def expected_busy(build, model, taken, received, end):
             value = None
         else:
             value = False
-        room = deadline(build, settings) - event_bound(build, settings)
-        expected[cycle + 1] = (value, drain.value, room, drain.hold, possible)
+        room = deadline(build, settings) - frame_bound(build, settings)
+        expected[cycle + BUSY_DELAY] = (value, drain.value, room, drain.hold, possible)
     return expected
 
 
@@ -321,11 +344,11 @@ def check_busy(tally, build, model, stim, sent, received, trace):
         if bool(value) != rule[0]:
             wrong.append((cycle, value, rule))
     print(f"check: o_busy high in {high} cycles, {compared} cycles compared with the rule, {open_cycles} "
-          f"left open by the queue term", flush=True)
+          f"left open by the queue term, {len(wrong)} differ", flush=True)
     tally.check(compared > 0, "busy: no cycle compared with the rule")
     for cycle, value, (rule, drain, room, hold, waiting) in wrong[:REPORT_LIMIT]:
         tally.check(False, f"busy: cycle {cycle}: o_busy is {value}, the rule gives {int(rule)} "
-                           f"(Q {drain} against D - E = {room}, H {int(hold)}, {waiting} accepts waiting)")
+                           f"(Q {drain} against D - P = {room}, H {int(hold)}, {waiting} accepts waiting)")
     tally.check(not wrong, f"busy: o_busy differs from the rule in {len(wrong)} cycles")
 
 
@@ -350,13 +373,18 @@ def check_counters(tally, model, counters, received):
 
 
 def check_rate(tally, build, model, stim, sent):
-    """Busy-gated accepts reach the rate of one accept per E cycles"""
+    """Busy-gated accepts reach one accept per E cycles, or one per E + LONE_ACCEPT_GAP past the window bound"""
     s = model.settings_for(stim.accept_first)
     frames = stim.accept_last - stim.accept_first + 1
     bound = event_bound(build, s)
+    if not window_bound_met(build, s):
+        bound += LONE_ACCEPT_GAP
     needed = 2 * frames // bound
     print(f"check: {len(sent)} accepts over {frames} frames, one per {frames / max(len(sent), 1):.1f} frames, "
           f"at least {needed} needed at one per {bound} cycles", flush=True)
+    tally.check(needed >= MIN_ACCEPTS,
+                f"rate: {frames} frames give room for {needed} accepts, fewer than the {MIN_ACCEPTS} that show "
+                f"accepts flowing")
     tally.check(len(sent) >= needed,
                 f"rate: {len(sent)} accepts over {frames} frames, fewer than the {needed} of one per {bound} cycles")
 
@@ -404,7 +432,10 @@ def main():
 
     check_events(tally, build, model, received)
     lossy = sum(1 for event in model.events if event.absent is not None)
-    print(f"check: {lossy} events lose frames by the full-load bound at their own timing", flush=True)
+    whole = sum(1 for event in model.events if not event.lossy)
+    flagged = sum(1 for seen in received if seen.words[-1] >> LOST_BIT & 1)
+    print(f"check: {lossy} events lose frames by the full-load bound at their own timing, {whole} must come "
+          f"back whole, {flagged} came back with DATA_LOST", flush=True)
     check_guarantee(tally, model, stim, sent, received)
     check_busy(tally, build, model, stim, sent, received, trace)
     check_counters(tally, model, counters, received)

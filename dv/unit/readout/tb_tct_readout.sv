@@ -101,6 +101,8 @@ module tb_tct_readout;
   frame_t commit_frame = '0;
   logic mon_snapshot = 1'b0;
   logic mon_clear = 1'b0;
+  logic mon_read = 1'b0;
+  logic read_request = 1'b0;
   logic [APB_ADDR_W-1:0] mon_addr = '0;
   logic [APB_DATA_W-1:0] mon_rdata;
   logic drop_event;
@@ -120,6 +122,7 @@ module tb_tct_readout;
   frame_data pending_frames[frame_t];
   frame_data written[frame_t];
   logic released[frame_t];
+  longint release_cycle[frame_t];
   accept_t accepts[$];
   logic accept_request = 1'b0;
   frame_t accept_frame = '0;
@@ -137,6 +140,8 @@ module tb_tct_readout;
   int after_frames = 2;
   int word_limit = 4095;
   int latency = LATENCY;
+  int align = ALIGN;
+  int commit_align = ALIGN;
 
   // Settings of the commit in flight, applied at the write of its frame C
   int next_before = 2;
@@ -165,9 +170,13 @@ module tb_tct_readout;
   int start_gaps = 0;
   longint last_event_cycle = 0;
   longint first_word_cycle = 0;
+  longint header_cycle = 0;
+  frame_t event_frame = '0;
+  int event_records = 0;
   logic [64:0] stall_word = '0;
 
-  // Busy reference, one cycle behind so that the drop of each accept is known
+  // Busy reference, two cycles behind the pins: the unit takes each accept and sees each stream
+  // handshake one cycle late, and the drop of each accept is known one cycle after that
   localparam int LATE_FRAMES = 512;
   localparam int BUSY_MARGIN_CYCLES = 16;
   longint drain_bound = 0;
@@ -183,6 +192,12 @@ module tb_tct_readout;
   logic previous_trailer = 1'b0;
   frame_t previous_take_frame = '0;
   frame_t previous_counter = '0;
+  logic pin_reset = 1'b1;
+  logic pin_accept = 1'b0;
+  logic pin_stall = 1'b0;
+  logic pin_trailer = 1'b0;
+  frame_t pin_take_frame = '0;
+  frame_t pin_counter = '0;
   logic previous_settling = 1'b0;
   logic switch_hold = 1'b0;
 
@@ -230,6 +245,7 @@ module tb_tct_readout;
       .i_commit_frame     (commit_frame),
       .i_mon_snapshot     (mon_snapshot),
       .i_mon_clear        (mon_clear),
+      .i_mon_read         (mon_read),
       .i_mon_addr         (mon_addr),
       .o_mon_rdata        (mon_rdata),
       .o_drop_event       (drop_event),
@@ -245,8 +261,23 @@ module tb_tct_readout;
     return words + frames + MASK_WORDS + 18;
   endfunction
 
+  // Largest time from the start of an event to the last record of a window frame at full load,
+  // less the two cycles per frame by which that frame's rewrite follows the first frame's
+  function automatic int frame_bound();
+    int frames;
+    int bound;
+    frames = before_frames + after_frames + 1;
+    bound  = 0;
+    for (int k = 0; k < frames; k++) begin
+      int words;
+      words = (FRAME_WORDS_FULL * (k + 1) < word_limit) ? FRAME_WORDS_FULL * (k + 1) : word_limit;
+      if (words + (k + 1) + 17 - 2 * k > bound) bound = words + (k + 1) + 17 - 2 * k;
+    end
+    return bound;
+  endfunction
+
   function automatic int busy_deadline();
-    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - latency - LATE_FRAMES - before_frames) -
+    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + align - latency - LATE_FRAMES - before_frames) -
         BUSY_MARGIN_CYCLES;
   endfunction
 
@@ -255,7 +286,7 @@ module tb_tct_readout;
     int cycles;
     int lead;
     lead   = int'($signed(frame_t'(frame - now)));
-    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + ALIGN) + BUSY_MARGIN_CYCLES;
+    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + align) + BUSY_MARGIN_CYCLES;
     return (cycles > 0) ? cycles : 0;
   endfunction
 
@@ -283,14 +314,21 @@ module tb_tct_readout;
       switch_hold = previous_settling ||
           (switch_hold && !(drained && !(previous_accept && !drop_event)));
     end
-    window_busy = !previous_reset && (switch_hold || drain_bound + event_bound() > busy_deadline());
+    window_busy = !previous_reset &&
+        (switch_hold || (outstanding > 0 && drain_bound + frame_bound() > busy_deadline()));
     window_busy_cycles += int'(window_busy);
     previous_reset = !rst_n;
-    previous_accept = l1a_valid;
-    previous_stall = axis_tvalid && !axis_tready;
-    previous_trailer = axis_tvalid && axis_tready && axis_tlast;
-    previous_take_frame = l1a_frame;
-    previous_counter = counter;
+    previous_accept = pin_accept && !pin_reset;
+    previous_stall = pin_stall;
+    previous_trailer = pin_trailer;
+    previous_take_frame = pin_take_frame;
+    previous_counter = pin_counter;
+    pin_reset = !rst_n;
+    pin_accept = l1a_valid;
+    pin_stall = axis_tvalid && !axis_tready;
+    pin_trailer = axis_tvalid && axis_tready && axis_tlast;
+    pin_take_frame = l1a_frame;
+    pin_counter = counter;
     previous_settling = cycle >= switch_cycle && cycle <= switch_cycle + 3;
   endfunction
 
@@ -410,6 +448,7 @@ module tb_tct_readout;
   function automatic void on_release(frame_t frame);
     frame_t final_frame;
     released[frame] = 1'b1;
+    release_cycle[frame] = cycle;
     if (released.exists(frame_t'(frame - EVAL_OFFSET))) make_frame(frame_t'(frame - EVAL_OFFSET));
     final_frame = frame_t'(frame - WORD_READY_FRAMES);
     if (pending_frames.exists(final_frame)) begin
@@ -420,9 +459,9 @@ module tb_tct_readout;
     if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD))
       pending_clear_cycle = cycle + 1;
 
-    // Records of frame C are written eight cycles after the release of C + 30
+    // Records of frame C are written nine cycles after the release of C + 30
     if (switch_armed && frame == frame_t'(commit_frame + WORD_READY_FRAMES)) begin
-      switch_cycle = cycle + 8;
+      switch_cycle = cycle + 9;
       switch_armed = 1'b0;
     end
   endfunction
@@ -488,6 +527,9 @@ module tb_tct_readout;
       return;
     end
     wanted = expected_event(words);
+    header_cycle = first_word_cycle;
+    event_frame = wanted.frame;
+    event_records = words.size() - 2 - MASK_WORDS;
     events_seen++;
     last_event_cycle = cycle;
     count_events++;
@@ -661,8 +703,12 @@ module tb_tct_readout;
     mon_snapshot = rst_n && !phase && snapshot_request;
     mon_clear = 1'b0;
     if (mon_snapshot) snapshot_request = 1'b0;
+    mon_read = read_request;
+    read_request = 1'b0;
 
-    if (rst_n && synced && !phase && counter == frame_t'(next_release + ALIGN)) begin
+    // Release at the tb's delay. A lowered delay skips frames and a raised one pauses release.
+    if (rst_n && synced && !phase && int'(signed'(frame_t'(counter - next_release))) >= align) begin
+      next_release = frame_t'(counter - align);
       rel_valid = 1'b1;
       rel_frame = next_release;
       on_release(next_release);
@@ -757,8 +803,8 @@ module tb_tct_readout;
         stream.push_back(axis_tdata);
         if (axis_tlast) begin
           if (timing_rewrite && accepts.size() > 0) begin
-            rewrite_margin = 2 * (int'(frame_t'(accepts[0].frame - frame_t'(before_frames) +
-                INDEX_FRAMES + WORD_READY_FRAMES + ALIGN - counter)));
+            rewrite_margin = 2 * (int'(frame_t'(accepts[0].frame + frame_t'(after_frames) +
+                INDEX_FRAMES + WORD_READY_FRAMES + align - counter)));
             if (rewrite_margin < closest_rewrite) closest_rewrite = rewrite_margin;
           end
           check_event(stream);
@@ -807,6 +853,8 @@ module tb_tct_readout;
     after_frames = 2;
     word_limit = 4095;
     latency = LATENCY;
+    align = ALIGN;
+    commit_align = ALIGN;
     switch_armed = 1'b0;
     switch_cycle = -100;
     old_allowed = 1'b0;
@@ -857,7 +905,7 @@ module tb_tct_readout;
     cfg.readout.after_frames = WINDOW_W'(after_value);
     cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
     cfg.run.latency = LATENCY_W'(latency_value);
-    cfg.run.align_delay = ALIGN_W'(ALIGN);
+    cfg.run.align_delay = ALIGN_W'(commit_align);
     next_before = before_value;
     next_after = after_value;
     next_limit = limit_value;
@@ -890,13 +938,16 @@ module tb_tct_readout;
     while (snapshot_request) step();
     expected = '{count_events, count_drops, count_trunc};
     for (int k = 0; k < 3; k++) begin
+      // The address stays on the bus after the setup cycle, as APB leaves it
       mon_addr = MON_READOUT_BASE + APB_ADDR_W'(4 * k);
-      step();
-      step();
+      read_request = 1'b1;
+      repeat (3) step();
       check(mon_rdata == expected[k], $sformatf(
             "counter %04h read %0d, expected %0d", mon_addr, mon_rdata, expected[k]));
-      mon_addr = '0;
       step();
+      check(mon_rdata == '0, $sformatf(
+            "counter %04h read data %0d held after its read", mon_addr, mon_rdata));
+      mon_addr = '0;
     end
     check(drop_events == int'(count_drops) && trunc_events == int'(count_trunc), $sformatf(
           "%0d drop and %0d truncation pulses, expected %0d and %0d",
@@ -1098,6 +1149,10 @@ module tb_tct_readout;
     closest_rewrite = 2 * INDEX_FRAMES * 2;
     timing_rewrite = 1'b1;
     while (taken < 60) begin
+      // Let the last accept reach o_busy, two cycles after it, before the next one
+      if (taken > 0) begin
+        repeat (2) step();
+      end
       while (busy) begin
         step();
         busy_cycles++;
@@ -1136,9 +1191,10 @@ module tb_tct_readout;
   task automatic accept_oldest(string name);
     int waited;
     int lost_before;
-    // Let the last accept reach o_busy, which the tb samples before the clock edge updates it
-    step();
-    waited = 1;
+    // Let the last accept reach o_busy, two cycles after it, which the tb samples before the clock
+    // edge updates it
+    repeat (3) step();
+    waited = 3;
     while (busy) begin
       step();
       waited++;
@@ -1177,13 +1233,124 @@ module tb_tct_readout;
     report(name);
   endtask
 
+  // Accepts for the oldest frame allowed at LATENCY 1,024, each sent once o_busy is low. Where the
+  // frame bound exceeds the deadline, o_busy falls only on an idle readout, and every such event
+  // loses the end of its window.
+  task automatic test_busy_idle(int before_value, int accepts_wanted);
+    string  name;
+    logic   bound_met;
+    int     waited;
+    int     longest;
+    int     lost_before;
+    frame_t frame;
+    name = $sformatf("idle busy %0d+%0d", before_value, before_value);
+
+    // Lower ALIGN_DELAY to 8 with the commit, then realign the releases, which skips 40 frames
+    commit_align = 8;
+    ready_percent = 100;
+    heavy = 1'b1;
+    commit_run(before_value, before_value, 4095, 1024);
+    align = commit_align;
+    run_frames(1024 + LATE_FRAMES + 40);
+    bound_met = frame_bound() <= busy_deadline();
+    $display("%s: event bound %0d, frame bound %0d, deadline %0d cycles", name, event_bound(),
+             frame_bound(), busy_deadline());
+    lost_before = lost_events;
+    longest = 0;
+    for (int k = 0; k < accepts_wanted; k++) begin
+      // Let the last accept reach o_busy, then wait for it to fall
+      step();
+      waited = 1;
+      while (busy && waited < 4 * event_bound()) begin
+        step();
+        waited++;
+      end
+      check(!busy, $sformatf("%s: o_busy still high %0d cycles after accept %0d", name, waited, k));
+      if (busy) break;
+      if (k > 0 && !bound_met) check_lone_event(name);
+      if (k > 0 && waited > longest) longest = waited;
+
+      // Send the accept and expect the window term to rise behind it
+      frame = frame_t'(counter - (latency + LATE_FRAMES - 1));
+      accept_now(frame, bound_met ? EXACT : LOSSY);
+      step();
+      check(busy, $sformatf("%s: o_busy low in the cycle after accept %0d", name, k));
+    end
+    check(longest <= event_bound() + 2, $sformatf(
+          "%s: o_busy stayed high %0d cycles behind an accept, event bound %0d",
+          name,
+          longest,
+          event_bound()
+          ));
+
+    // An idle readout lowers o_busy in the next cycle
+    drain(40000);
+    step();
+    check(!busy, $sformatf("%s: o_busy high on an idle readout", name));
+    if (!bound_met) check_lone_event(name);
+    $display("%s: %0d accepts, longest wait %0d cycles, %0d with DATA_LOST", name, accepts_wanted,
+             longest, lost_events - lost_before);
+    if (bound_met) begin
+      check(lost_events == lost_before, $sformatf("%s: an accept lost data", name));
+    end else begin
+      check(lost_events == lost_before + accepts_wanted, $sformatf(
+            "%s: %0d events with DATA_LOST, expected %0d",
+            name,
+            lost_events - lost_before,
+            accepts_wanted
+            ));
+    end
+
+    // Return to the usual settings, which pauses release for 40 frames
+    heavy = 1'b0;
+    commit_align = ALIGN;
+    commit(2, 2, 4095);
+    align = commit_align;
+    run_frames(ALIGN);
+    report(name);
+  endtask
+
+  // Records of a lone full-load event against the bound of "Full load": a window frame that meets
+  // it is sent whole, and the first one that misses it by more than four cycles is cut short
+  function automatic void check_lone_event(string name);
+    int frames;
+    int margin;
+    int sure_frames;
+    int possible_frames;
+    int delay;
+    frames = before_frames + after_frames + 1;
+    delay = int'(header_cycle - release_cycle[event_frame]);
+    sure_frames = 0;
+    possible_frames = 0;
+    for (int k = 0; k < frames; k++) begin
+      margin = 2 * (INDEX_FRAMES + WORD_READY_FRAMES - before_frames + k) + 7 -
+          (delay + FRAME_WORDS_FULL * (k + 1));
+      if (margin >= 0 && sure_frames == k) sure_frames++;
+      if (margin >= -4 && possible_frames == k) possible_frames++;
+    end
+    $display("%s: frame %0d, header %0d cycles after its release, %0d records, %0d to %0d frames",
+             name, event_frame, delay, event_records, sure_frames, possible_frames);
+    check(
+        event_records >= FRAME_WORDS_FULL * sure_frames &&
+          event_records < FRAME_WORDS_FULL * (possible_frames + 1),
+        $sformatf(
+        "%s: frame %0d sent %0d records, expected %0d to %0d whole frames of %0d",
+        name,
+        event_frame,
+        event_records,
+        sure_frames,
+        possible_frames,
+        FRAME_WORDS_FULL
+        ));
+  endfunction
+
   // An accept for a frame 600 frames ahead, then one for the oldest frame
   task automatic test_busy_early();
     start_full_load(2, 2, 4095);
     drain(20000);
     accept_now(frame_t'(counter + 600), LOSSY);
-    step();
-    check(busy, "early accept: o_busy low in the cycle after an accept 600 frames ahead");
+    repeat (2) step();
+    check(busy, "early accept: o_busy low two cycles after an accept 600 frames ahead");
     accept_oldest("early accept");
     heavy = 1'b0;
     commit(2, 2, 4095);
@@ -1229,6 +1396,9 @@ module tb_tct_readout;
     test_busy_switch("switch to a wider window", 2, 4095, 12, 4095);
     test_busy_switch("switch to a higher word limit", 12, 100, 12, 4095);
     test_busy_early();
+    test_busy_idle(13, 6);
+    test_busy_idle(20, 6);
+    test_busy_idle(31, 6);
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,108 +1,144 @@
 // Readout ring and reader proof harness
 
+// The rules that the writer and reader keep are proved in their own task and assumed in the others
+`ifdef TCT_PROOF_RULES
+`define RULE_CHECK(name, expr) name : assert property (@(posedge i_clk) expr);
+`else
+`define RULE_CHECK(name, expr) name : assume property (@(posedge i_clk) expr);
+`define TCT_PROOF_ORDER
+`endif
+
 module tct_readout_check
   import tct_pkg::*;
   import tct_readout_pkg::*;
   import tct_readout_check_pkg::*;
 (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input frame_t                   i_sync_frame,
-    input logic                     i_release,
-    input logic                     i_sync_seen,
-    input logic                     i_present,
-    input logic   [FRAME_WORDS-1:0] i_word_valid,
-    input logic                     i_l1a_valid,
-    input logic   [            5:0] i_l1a_age,
-    input logic                     i_axis_tready,
-    input frame_t                   i_watch_frame,
-    input logic                     i_watch_top,
-    input logic   [            2:0] i_watch_slot
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input frame_t                         i_sync_frame,
+    input logic                           i_release,
+    input logic                           i_sync_seen,
+    input logic                           i_present,
+    input logic         [FRAME_WORDS-1:0] i_word_valid,
+    input logic                           i_l1a_valid,
+    input logic         [            5:0] i_l1a_age,
+    input logic                           i_axis_tready,
+    input frame_t                         i_watch_frame,
+    input logic                           i_watch_top,
+    input logic         [            2:0] i_watch_slot,
+    input group_t                         i_free_group,
+    input index_entry_t [            1:0] i_free_index_entry
 );
 
-  logic                                                started_r = 1'b0;
-  logic                                                phase_r;
-  frame_t                                              next_r;
-  logic                                                rel_valid;
-  logic                                                released_any_r;
-  frame_t                                              last_rel_r;
-  logic                                                requested_released_r;
-  logic                                                request_released;
-  frame_t                                              l1a_frame;
+  localparam int SHADOW_DEPTH = 8;
+  localparam int SHADOW_COUNT_W = $clog2(SHADOW_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    WORD_HEADER,
+    WORD_RECORD,
+    WORD_MASK,
+    WORD_TRAILER
+  } word_kind_e;
+
+  typedef struct packed {
+    word_kind_e kind;
+    logic       tracked;
+    frame_t     frame;
+  } shadow_t;
+
+  logic                                                    started_r = 1'b0;
+  logic                                                    phase_r;
+  frame_t                                                  next_r;
+  logic                                                    rel_valid;
+  logic                                                    released_any_r;
+  frame_t                                                  last_rel_r;
+  logic                                                    requested_released_r;
+  logic                                                    request_released;
+  frame_t                                                  l1a_frame;
 
   // Gather outputs
-  logic         [GATHER_LATENCY-1:0]                   request_valid_r;
-  frame_t       [GATHER_LATENCY-1:0]                   request_frame_r;
-  logic         [GATHER_LATENCY-1:0]                   request_released_r;
-  logic                                                gather_valid;
-  frame_t                                              gather_frame;
-  logic                                                gather_released;
-  record_t      [   FRAME_WORDS-1:0]                   gather_word;
-  logic         [               1:0][MAX_CLUSTERS-1:0] cluster_whole;
+  logic         [    GATHER_LATENCY-1:0]                   request_valid_r;
+  frame_t       [    GATHER_LATENCY-1:0]                   request_frame_r;
+  logic         [    GATHER_LATENCY-1:0]                   request_released_r;
+  logic                                                    gather_valid;
+  frame_t                                                  gather_frame;
+  logic                                                    gather_released;
+  record_t      [       FRAME_WORDS-1:0]                   gather_word;
+  logic         [                   1:0][MAX_CLUSTERS-1:0] cluster_whole;
 
   // Writer to ring
-  logic                                                row_we;
-  logic         [  INDEX_ADDR_W-1:0]                   row;
-  logic         [    ROW_GROUPS-1:0]                   group_we;
-  group_t       [    ROW_GROUPS-1:0]                   row_wdata;
-  index_entry_t                                        index_wdata;
-  logic                                                step;
-  frame_t                                              step_frame;
-  logic                                                written_valid;
-  frame_t                                              written_frame;
-  logic         [  INDEX_FRAMES-1:0]                   row_written;
+  logic                                                    row_we;
+  logic         [      INDEX_ADDR_W-1:0]                   row;
+  logic         [        ROW_GROUPS-1:0]                   group_we;
+  group_t       [        ROW_GROUPS-1:0]                   row_wdata;
+  index_entry_t                                            index_wdata;
+  logic                                                    step;
+  frame_t                                                  step_frame;
+  logic                                                    written_valid;
+  frame_t                                                  written_frame;
+  logic         [      INDEX_FRAMES-1:0]                   row_written;
 
   // Reader to ring
-  logic                                                group_re;
-  logic         [  INDEX_ADDR_W-1:0]                   group_row;
-  logic         [ GROUP_INDEX_W-1:0]                   group_index;
-  group_t                                              group_data;
-  logic                                                index_re;
-  logic         [  INDEX_ADDR_W-1:0]                   index_addr;
-  index_entry_t [               1:0]                   index_entry;
+  logic                                                    group_re;
+  logic         [      INDEX_ADDR_W-1:0]                   group_row;
+  logic         [     GROUP_INDEX_W-1:0]                   group_index;
+  group_t                                                  group_data;
+  logic                                                    index_re;
+  logic         [      INDEX_ADDR_W-1:0]                   index_addr;
+  index_entry_t [                   1:0]                   index_entry;
+  logic                                                    group_tracked;
 
   // Queue and reader
-  logic                                                drop;
-  logic                                                busy;
-  logic                                                head_valid;
-  logic                                                head_ready;
-  frame_t                                              head_frame;
-  logic                                                head_expired;
-  logic                                                pop;
-  logic                                                event_done;
-  logic                                                event_flagged;
-  logic                                                axis_tvalid;
-  logic         [              63:0]                   axis_tdata;
-  logic                                                axis_tlast;
+  logic                                                    drop;
+  logic                                                    busy;
+  logic                                                    head_valid;
+  logic                                                    head_ready;
+  frame_t                                                  head_frame;
+  logic                                                    head_expired;
+  logic                                                    pop;
+  logic                                                    event_done;
+  logic                                                    event_flagged;
+  logic                                                    axis_tvalid;
+  logic         [                  63:0]                   axis_tdata;
+  logic                                                    axis_tlast;
 
   // Stream checks
-  frame_t                                              watch_frame_r;
-  logic                                                watch_top_r;
-  logic         [               2:0]                   watch_slot_r;
-  logic                                                watch_fed_r;
-  logic                                                watch_delivered;
-  logic                                                beat;
-  logic         [               8:0]                   word_type;
-  logic                                                is_header;
-  logic                                                is_record;
-  logic                                                is_trailer;
-  logic                                                is_watch;
-  frame_t                                              record_frame;
-  logic         [         KEY_W-1:0]                   record_key;
-  logic                                                in_event_r;
-  frame_t                                              event_frame_r;
-  logic         [      WINDOW_W-1:0]                   before_r;
-  logic         [      WINDOW_W-1:0]                   after_r;
-  logic                                                keyed_r;
-  logic         [         KEY_W-1:0]                   last_key_r;
-  logic         [               1:0]                   watch_count_r;
-  logic         [               1:0]                   events_r;
-  frame_t                                              window_first;
-  frame_t                                              window_offset;
-  frame_t                                              watch_offset;
-  logic                                                in_window;
-  logic                                                watch_in_window;
-  frame_t                                              key_step;
+  frame_t                                                  watch_frame_r;
+  logic                                                    watch_top_r;
+  logic         [                   2:0]                   watch_slot_r;
+  logic                                                    watch_fed_r;
+  logic                                                    watch_delivered;
+  logic                                                    beat;
+  logic         [                   8:0]                   word_type;
+  logic                                                    is_header;
+  logic                                                    is_record;
+  logic                                                    is_trailer;
+  logic                                                    is_watch;
+  frame_t                                                  record_frame;
+  logic         [             KEY_W-1:0]                   record_key;
+  logic                                                    in_event_r;
+  frame_t                                                  event_frame_r;
+  logic         [          WINDOW_W-1:0]                   before_r;
+  logic         [          WINDOW_W-1:0]                   after_r;
+  logic                                                    keyed_r;
+  logic         [             KEY_W-1:0]                   last_key_r;
+  logic         [                   1:0]                   watch_count_r;
+  logic         [                   1:0]                   events_r;
+  frame_t                                                  window_first;
+  frame_t                                                  watch_offset;
+  logic                                                    in_window;
+  logic                                                    watch_in_window;
+  frame_t                                                  key_step;
+  frame_t       [GROUP_READ_LATENCY-1:0]                   item_frame_r;
+  logic                                                    shadow_push;
+  shadow_t                                                 shadow_in;
+  shadow_t      [      SHADOW_DEPTH-1:0]                   shadow_r;
+  logic         [    SHADOW_COUNT_W-1:0]                   shadow_count_r;
+  shadow_t                                                 shadow_out;
+  logic                                                    is_tracked;
+  frame_t                                                  read_offset;
+  frame_t                                                  last_read_offset_r;
+  logic                                                    read_seen_r;
 
   // Reset in the first cycle, then run synchronized from frame S in phase 0
   always_ff @(posedge i_clk) begin
@@ -219,23 +255,38 @@ module tct_readout_check
       .o_row_written   (row_written)
   );
 
-  tct_readout_ring u_ring (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_phase      (phase_r),
-      .i_row_we     (row_we),
-      .i_row        (row),
-      .i_group_we   (group_we),
-      .i_row_wdata  (row_wdata),
-      .i_index_wdata(index_wdata),
-      .i_group_re   (group_re),
-      .i_group_row  (group_row),
-      .i_group_index(group_index),
-      .o_group      (group_data),
-      .i_index_re   (index_re),
-      .i_index_addr (index_addr),
-      .o_index_entry(index_entry)
+  // Ring reduced to the row of the followed frame. Every other row, and its index entry, reads as a
+  // free value.
+  tct_readout_check_ring u_ring (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tracked_row     (watch_frame_r[INDEX_ADDR_W-1:0]),
+      .i_row_we          (row_we),
+      .i_row             (row),
+      .i_group_we        (group_we),
+      .i_row_wdata       (row_wdata),
+      .i_index_wdata     (index_wdata),
+      .i_group_re        (group_re),
+      .i_group_row       (group_row),
+      .i_group_index     (group_index),
+      .i_free_group      (i_free_group),
+      .o_group           (group_data),
+      .o_group_tracked   (group_tracked),
+      .i_index_re        (index_re),
+      .i_index_addr      (index_addr),
+      .i_free_index_entry(i_free_index_entry),
+      .o_index_entry     (index_entry),
+      .o_index_tracked   ()
   );
+
+  // The writer and reader keep the rules under which the ring task matches the model to the ring
+  `RULE_CHECK(a_ring_write_phase, !started_r || !row_we || !phase_r)
+
+  `RULE_CHECK(a_ring_read_phase, !started_r || !(group_re || index_re) || phase_r)
+
+  `RULE_CHECK(a_ring_groups_with_row, !started_r || group_we == '0 || row_we)
+
+  `RULE_CHECK(a_ring_group_index, !started_r || !group_re || int'(group_index) < ROW_GROUPS)
 
   // Accept frames that have had their trigger word
   assign l1a_frame = last_rel_r - FRAME_W'(i_l1a_age);
@@ -309,12 +360,49 @@ module tct_readout_check
     end
   end
 
+  // Follow each word through the reader's output buffer with its kind, whether it came from the
+  // followed row, and the frame whose row the reader read for it
+  always_ff @(posedge i_clk) begin
+    item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], u_reader.current_frame_r};
+  end
+
+  assign shadow_push = u_reader.out_valid;
+  assign shadow_in.kind = word_kind_e'(2'(u_reader.out_kind));
+  assign shadow_in.tracked = group_tracked;
+  assign shadow_in.frame = item_frame_r[GROUP_READ_LATENCY-1];
+  assign shadow_out = shadow_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      shadow_count_r <= '0;
+    end else begin
+      shadow_count_r <= shadow_count_r + SHADOW_COUNT_W'(shadow_push) - SHADOW_COUNT_W'(beat);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SHADOW_DEPTH; slot++) begin
+      if (shadow_push && SHADOW_COUNT_W'(slot) == shadow_count_r - SHADOW_COUNT_W'(beat)) begin
+        shadow_r[slot] <= shadow_in;
+      end else if (beat && slot + 1 < SHADOW_DEPTH) begin
+        shadow_r[slot] <= shadow_r[slot+1];
+      end
+    end
+  end
+
+  // The shadow holds a word for every word of the output buffer, and no word is offered to a full
+  // buffer
+  `RULE_CHECK(
+      a_shadow_count,
+      !started_r || (shadow_count_r == u_reader.out_count && (!shadow_push || u_reader.out_push_ready)))
+
   // Take the event apart
   assign beat = axis_tvalid && i_axis_tready;
   assign word_type = axis_tdata[63:55];
-  assign is_header = beat && word_type == TYPE_HEADER;
-  assign is_trailer = beat && word_type == TYPE_TRAILER;
-  assign is_record = beat && (word_type == TYPE_CLUSTER || word_type == TYPE_SINGLE);
+  assign is_header = beat && shadow_out.kind == WORD_HEADER;
+  assign is_trailer = beat && shadow_out.kind == WORD_TRAILER;
+  assign is_tracked = beat && shadow_out.kind == WORD_RECORD && shadow_out.tracked;
+  assign is_record = is_tracked && (word_type == TYPE_CLUSTER || word_type == TYPE_SINGLE);
   assign record_frame = (word_type == TYPE_CLUSTER) ? axis_tdata[29:14] : axis_tdata[15:0];
   assign record_key = record_order(axis_tdata);
   assign is_watch = is_record && (axis_tdata == (watch_slot_r[2] ? make_single(
@@ -324,8 +412,8 @@ module tct_readout_check
   )));
 
   assign window_first = event_frame_r - FRAME_W'(before_r);
-  assign window_offset = record_frame - window_first;
-  assign in_window = window_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
+  assign read_offset = shadow_out.frame - window_first;
+  assign in_window = read_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
   assign watch_offset = watch_frame_r - window_first;
   assign watch_in_window = watch_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
   assign key_step = record_key[KEY_W-1-:FRAME_W] - last_key_r[KEY_W-1-:FRAME_W];
@@ -334,6 +422,7 @@ module tct_readout_check
     if (!started_r) begin
       in_event_r <= 1'b0;
       keyed_r <= 1'b0;
+      read_seen_r <= 1'b0;
       watch_count_r <= '0;
       events_r <= '0;
     end else if (is_header) begin
@@ -342,26 +431,50 @@ module tct_readout_check
       before_r <= axis_tdata[8+:WINDOW_W];
       after_r <= axis_tdata[0+:WINDOW_W];
       keyed_r <= 1'b0;
+      read_seen_r <= 1'b0;
       watch_count_r <= '0;
     end else if (is_trailer) begin
       in_event_r <= 1'b0;
       if (events_r != 2'd3) begin
         events_r <= events_r + 2'd1;
       end
-    end else if (is_record) begin
-      keyed_r <= 1'b1;
-      last_key_r <= record_key;
+    end else if (beat && shadow_out.kind == WORD_RECORD) begin
+      read_seen_r <= 1'b1;
+      last_read_offset_r <= read_offset;
+      if (is_record) begin
+        keyed_r <= 1'b1;
+        last_key_r <= record_key;
+      end
       if (is_watch && watch_count_r != 2'd3) begin
         watch_count_r <= watch_count_r + 2'd1;
       end
     end
   end
 
-  // Records lie in the window of their event
-  a_in_window :
-  assert property (@(posedge i_clk) !started_r || !is_record || (in_event_r && in_window));
+`ifdef TCT_PROOF_ORDER
+  // Headers, masks and trailers are where the reader put them
+  a_word_kind :
+  assert property (@(posedge i_clk) !started_r || !beat
+      || (shadow_out.kind == WORD_HEADER && word_type == TYPE_HEADER)
+      || (shadow_out.kind == WORD_MASK && word_type == TYPE_MASK)
+      || (shadow_out.kind == WORD_TRAILER && word_type == TYPE_TRAILER)
+      || shadow_out.kind == WORD_RECORD);
 
-  // Records leave in ring order, so none twice
+  // Every ring word is read from a frame of the event's window, frames in order
+  a_in_window :
+  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+      || (in_event_r && in_window));
+
+  a_frame_order :
+  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+      || !read_seen_r || read_offset >= last_read_offset_r);
+
+  // A word of the followed row is a record of the frame that was read
+  a_row_frame :
+  assert property (@(posedge i_clk) !started_r || !is_tracked || (word_type == TYPE_POSITION)
+      || (word_type == TYPE_POLAR) || (is_record && record_frame == shadow_out.frame));
+
+  // Records of the followed row leave in ring order, so none twice
   a_in_order :
   assert property (@(posedge i_clk) !started_r || !is_record || !keyed_r
       || (key_step == '0 ? record_key[KEY_W-FRAME_W-1:0] > last_key_r[KEY_W-FRAME_W-1:0]
@@ -371,6 +484,8 @@ module tct_readout_check
   a_complete :
   assert property (@(posedge i_clk) !started_r || !is_trailer || axis_tdata[54] || axis_tdata[53]
       || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+
+`endif
 
   // An event leaves with records, two events leave one after the other, and the followed
   // record leaves in a complete event
@@ -385,3 +500,5 @@ module tct_readout_check
       && watch_count_r == 2'd1);
 
 endmodule
+
+`undef RULE_CHECK

@@ -61,4 +61,18 @@ package tct_readout_check_pkg;
     return {word[15:0], 1'b1, 3'b000, !word[51]};
   endfunction
 
+  // Bits that tell records apart: type, half, slot and both frame fields
+  localparam int IDENTITY_W = TYPE_W + 1 + 1 + 2 + 30;
+
+  function automatic logic [IDENTITY_W-1:0] identity_bits(input record_t word);
+    return {word[63:55], word[51], word[41], word[33:32], word[29:0]};
+  endfunction
+
+  function automatic record_t identity_word(input logic [IDENTITY_W-1:0] bits);
+    record_t word;
+    word = '0;
+    {word[63:55], word[51], word[41], word[33:32], word[29:0]} = bits;
+    return word;
+  endfunction
+
 endpackage

@@ -8,6 +8,9 @@ FORMAL_TIMEOUT.trig_out ?= 1500
 FORMAL_TIMEOUT.commit ?= 600
 FORMAL_TIMEOUT.readout ?= 1200
 
+# Tasks of one proof that run side by side, where the proof gives a number
+FORMAL_TASK_JOBS.readout ?= 2
+
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
 
@@ -22,7 +25,8 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 	@echo "formal: $(words $(FORMAL_NAMES)) passed"
 
 # Run one proof from its own folder, which its file paths are relative to. A file with tasks runs
-# them one after another, each in its own folder. The log decides, and every task must end in PASS, so an undecided,
+# them one after another, or that many at once where FORMAL_TASK_JOBS gives a number, each in its
+# own folder. The log decides, and every task must end in PASS, so an undecided,
 # failed or timed-out task fails the target, unless the proof is listed as a known failure.
 # Each task folder is removed first, because a task that never starts must not leave an old log behind.
 # TMPDIR is kept short because abc can hang on a long temporary path.
@@ -34,7 +38,7 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@rm -rf $(BUILD_DIR)/formal/$* $(foreach task,$(call formal_tasks,$*),$(BUILD_DIR)/formal/$*_$(task))
 	start=$$(date +%s); \
 	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(call formal_timeout,$*) \
-	  sby -f $(if $(call formal_tasks,$*),--sequential --prefix,-d) $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 \
+	  sby -f $(if $(call formal_tasks,$*),$(if $(FORMAL_TASK_JOBS.$*),-j $(FORMAL_TASK_JOBS.$*),--sequential) --prefix,-d) $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby 2>&1 \
 	  | tee $(CURDIR)/$(BUILD_DIR)/formal/$*.log || true; \
 	echo "formal $*: $$(( $$(date +%s) - start )) s"
 	@log=$(BUILD_DIR)/formal/$*.log; \

@@ -114,6 +114,7 @@ module tct_readout_check
   logic                                                    is_record;
   logic                                                    is_trailer;
   logic                                                    is_watch;
+  record_t                                                 watch_word;
   frame_t                                                  record_frame;
   logic         [             KEY_W-1:0]                   record_key;
   logic                                                    in_event_r;
@@ -405,11 +406,14 @@ module tct_readout_check
   assign is_record = is_tracked && (word_type == TYPE_CLUSTER || word_type == TYPE_SINGLE);
   assign record_frame = (word_type == TYPE_CLUSTER) ? axis_tdata[29:14] : axis_tdata[15:0];
   assign record_key = record_order(axis_tdata);
-  assign is_watch = is_record && (axis_tdata == (watch_slot_r[2] ? make_single(
+
+  // Compare identity bits only, which are all that the ring task proves of a ring word
+  assign watch_word = watch_slot_r[2] ? make_single(
       watch_frame_r, watch_top_r
   ) : make_cluster(
       watch_frame_r, watch_top_r, watch_slot_r[1:0]
-  )));
+  );
+  assign is_watch = is_record && identity_bits(axis_tdata) == identity_bits(watch_word);
 
   assign window_first = event_frame_r - FRAME_W'(before_r);
   assign read_offset = shadow_out.frame - window_first;

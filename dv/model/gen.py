@@ -2,6 +2,8 @@
 """Thame-CTP stimulus generator"""
 
 import argparse
+import contextlib
+import io
 import json
 from fractions import Fraction
 import math
@@ -21,7 +23,8 @@ import hist  # noqa: E402
 import position  # noqa: E402
 import regs  # noqa: E402
 from readout import event_words  # noqa: E402
-from tct_model import SLOW_START, Stimulus, Transfer, format_apb, run_model  # noqa: E402
+from tct_model import (  # noqa: E402
+    SLOW_START, SLOW_WORD_PERCENT, Model, Stimulus, Transfer, format_apb, read_stimulus, write_expected)
 
 APB_SPACING = 3
 SYNC_CYCLE = 40
@@ -45,6 +48,10 @@ LED_AMPLITUDE = 1000
 # Records one link may carry, per frame and over a run of frames
 LINK_FRAME_LIMIT = 10
 LINK_RUN_SLACK = 4
+
+# Cycles added to a run whose events may not have left, and the most that may be added
+TAIL_STEP = 400
+TAIL_LIMIT = 4000
 
 DEFAULTS = {
     "build": "small",
@@ -1320,6 +1327,50 @@ def write_files(stim, folder):
             handle.write(f"{cycle} {frame}\n")
 
 
+def slow_end_estimate(model, stim):
+    """Last cycle of the model's slow bound over every event of a run that ended too early, or None.
+
+    Events still queued at the end are chained at the slow rate from the last one placed, as the
+    model places them. This is an estimate, and the model run on the longer stimulus decides."""
+    factor = -(-SLOW_WORD_PERCENT // max(100 - stim.backpressure, 1))
+    free = model.slow_free
+    last = max([a.slow_end for a in model.events + model.queue if a.slow_end is not None], default=0)
+    for accept in model.queue:
+        if accept.slow_end is not None:
+            continue
+        if accept.fast_start is None or accept.words is None:
+            return None
+        start = max(free, accept.arrival, accept.fast_start) + SLOW_START
+        free = start + factor * len(accept.words) + SLOW_START
+        last = max(last, free)
+    return last
+
+
+def run_once(build, stim):
+    """Model run with its log kept aside, as (model, log text, error)"""
+    model = Model(BUILDS[build], stim, verbose=True)
+    model.observed = None
+    text = io.StringIO()
+    try:
+        with contextlib.redirect_stdout(text):
+            model.run()
+    except AmbiguousStimulus as error:
+        return model, text.getvalue(), error
+    return model, text.getvalue(), None
+
+
+def same_files(stim, folder):
+    """Stimulus read back from the folder against the one written, field by field"""
+    back = read_stimulus(folder)
+    fields = ["cycles", "seed", "backpressure", "window_rule", "accepts", "links", "sync", "resets", "l1a"]
+    if stim.accepts == "BUSY":
+        fields += ["accept_first", "accept_last"]
+    wrong = [name for name in fields if getattr(back, name) != getattr(stim, name)]
+    if format_apb(back.apb) != format_apb(stim.apb):
+        wrong.append("apb")
+    return wrong
+
+
 def main():
     parser = argparse.ArgumentParser(description="Thame-CTP stimulus generator")
     parser.add_argument("--case", required=True)
@@ -1331,7 +1382,10 @@ def main():
     build = BUILDS[args.build]
     if case.get("build", "small") != args.build:
         print(f"gen: note, {args.case} is written for the {case.get('build', 'small')} build")
-    # Lengthen the run until every event has surely left
+
+    # Lengthen the run until every event has surely left. After the first short run, jump to the
+    # length that the model's slow bound gives, so that a long backlog costs one more run, not one
+    # run per step.
     extra_tail = 0
     while True:
         generator = Generator(case, build)
@@ -1339,16 +1393,18 @@ def main():
         stim = generator.generate()
         generator.log(f"{len(stim.links)} link records, {len(stim.apb)} APB transfers, "
                       f"{len(stim.l1a)} accepts, {stim.cycles} cycles")
-        try:
-            model = run_model(args.build, stim, verbose=False)
+        model, model_log, error = run_once(args.build, stim)
+        if error is None:
             break
-        except AmbiguousStimulus as error:
-            if "may not be finished" in str(error) and extra_tail < 4000:
-                extra_tail += 400
-                generator.log(f"{error}, lengthening the run")
-                continue
+        if "may not be finished" not in str(error) or extra_tail >= TAIL_LIMIT:
             print(f"gen: the stimulus leaves an outcome open: {error}")
             return 1
+        steps = 1
+        last = slow_end_estimate(model, stim)
+        if last is not None and last >= stim.cycles:
+            steps = (last - stim.cycles) // TAIL_STEP + 1
+        extra_tail = min(extra_tail + steps * TAIL_STEP, TAIL_LIMIT)
+        generator.log(f"{error}, lengthening the run by {steps * TAIL_STEP} cycles")
     if not generator.check_link_expectations(model):
         return 1
 
@@ -1358,9 +1414,23 @@ def main():
         generator.log(f"{lost} of {len(model.events)} events have a frame that the full-load bound loses")
         if not lost:
             return 1
+
+    # Write the stimulus and the expected files of the same model run
     stim.apb = model.apb_results
     write_files(stim, args.out)
+    write_expected(model, args.out)
+    with open(os.path.join(args.out, "model.log"), "w") as handle:
+        handle.write(model_log)
+        handle.write(f"model: wrote {len(model.trig_words)} trigger words, {len(model.events)} events and "
+                     f"{len(model.final_counters)} counters to {args.out}\n")
     generator.log(f"wrote {args.out}")
+
+    # Check that the files hold exactly the stimulus that the model ran
+    wrong = same_files(stim, args.out)
+    if wrong:
+        print(f"gen: the files in {args.out} differ from the stimulus in {', '.join(wrong)}")
+        return 1
+    generator.log("stimulus files read back unchanged")
     return 0
 
 

@@ -25,9 +25,7 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user --timesc
 COV_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+$(if $(2),2,0)
 
 # Scenarios of the small build
-COV_TOP_TESTS := $(shell $(PYTHON) -c 'import json, os, sys; \
-  print(" ".join(os.path.basename(p)[:-5] for p in sys.argv[1:] \
-  if json.load(open(p)).get("build", "small") == "small"))' $(wildcard dv/tests/cases/*.json))
+COV_TOP_TESTS := $(patsubst %:small,%,$(filter %:small,$(TOP_BUILDS)))
 COV_UNITS := $(TEST_NAMES)
 
 # Leave out long_run, whose 34,000 frames take longer than COV_RUN_TIMEOUT under the unoptimized

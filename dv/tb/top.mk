@@ -8,7 +8,11 @@ TOP_TB := tb_top
 TOP_DUT := tct_top
 
 top_dir = $(BUILD_DIR)/test/top-$(1)
-top_build = $(shell $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1])).get("build", "small"))' dv/tests/cases/$(1).json)
+# Build of each scenario, read once, as NAME:BUILD words
+TOP_BUILDS := $(shell $(PYTHON) -c 'import json, os, sys; \
+  print(" ".join(os.path.basename(p)[:-5] + ":" + json.load(open(p)).get("build", "small") for p in sys.argv[1:]))' \
+  $(wildcard dv/tests/cases/*.json))
+top_build = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_BUILDS)))
 
 .PHONY: test-top $(addprefix test-top-,$(TOP_TESTS))
 
@@ -29,15 +33,13 @@ judge_check = if grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(2) && grep -q '^ch
     echo "test $(1): no passing summary line from the check after the run"; exit 1; \
   fi
 
-# Generate the stimulus and expected files once per scenario and model version. Coverage and the
-# mutant copies read the same folder.
+# Generate the stimulus and expected files once per scenario and model version. The generator
+# writes the expected files of its own model run. Coverage and the mutant copies read the same folder.
 $(BUILD_DIR)/test/top-%/stimulus.done: dv/tests/cases/%.json $(TOP_MODEL)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
-	@echo "test top-$*: generating stimulus for the $(call top_build,$*) build"
+	@echo "test top-$*: generating stimulus and expected files for the $(call top_build,$*) build"
 	$(PYTHON) dv/model/gen.py --case $< --build $(call top_build,$*) --out $(@D) > $(@D)/gen.log
-	@echo "test top-$*: running the model"
-	$(PYTHON) dv/model/tct_model.py --build $(call top_build,$*) --dir $(@D) > $(@D)/model.log
 	@touch $@
 
 # Simulate from a random start state

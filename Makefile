@@ -127,8 +127,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call lint_slang,$(TOP),rtl/$*.f rtl/sim_models.f)
 	@echo "lint $*: passed"
 
-# Run every test in its own folder
-test: $(addprefix test-,$(TEST_NAMES)) test-model test-top
+# Run every test in its own folder. The scenarios that simulate longest start first, so that
+# none of them is left alone at the end of a parallel run.
+TOP_FIRST := large_units large_basic long_run reset_edges_large position_records_large
+test: $(addprefix test-top-,$(filter $(TOP_TESTS),$(TOP_FIRST))) $(addprefix test-,$(TEST_NAMES)) \
+  test-model test-top
 
 # Check the reference model against independent arithmetic
 test-model:

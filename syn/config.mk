@@ -31,5 +31,12 @@ export MACRO_PLACE_HALO = 2 2
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
+# Let hold repair use the kit's hold buffers HB1xp67 to HB4xp67, which the platform's *xp* pattern
+# leaves out. HB4xp67 gives about twice the delay of BUFx4 in the same area, so a unit whose every
+# input needs some 650 ps of hold delay at the port stays within the repair's buffer limit. The list
+# keeps every other cell that the platform leaves out.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+  N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+
 # Per-corner slacks and the routing census after the final report
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_SYN_DIR)signoff_report.tcl)

@@ -463,7 +463,6 @@ module tct_readout
 
   // Feed the busy rule with the accepts and the stream as seen at the pins, both one cycle late, so
   // that it runs one cycle behind the pins throughout
-
   tct_readout_busy u_busy (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -12,7 +12,8 @@ Rows 20 to 28 come from a review of the same kind of the change to the reset
 distribution, the position records and the pair arithmetic. Rows 29 onward come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL.
+specification, and no RTL. Row 34 comes from the layout of the readout unit,
+not from a review.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -337,3 +338,23 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        the deadline is negative at every setting.
      - ``test-top-full_load_window_loss`` (the bound),
        ``test-top-busy_full_load_latency_max`` (the accept rate)
+   * - 34
+     - An input pin of the readout unit that reaches a register directly and
+       also starts a long path gets its hold buffers on the net that the long
+       path shares. In ``readout_macros`` the path from ``i_rel_frame[1]``
+       through the comparison with ``i_commit_frame`` to the enable of
+       ``staged_frame_r[7]`` passed 32 hold buffers (1,113 ps) and missed
+       setup by 46.2 ps at WC. Registering five of the inputs moved the miss
+       to ``i_mon_clear``.
+     - High
+     - Every input of ``tct_readout`` but the clock and reset enters a
+       register in ``tct_readout_input`` before any logic, and the stream
+       pins leave from a register slice in ``tct_readout_output``. The ready
+       pin selects the loads of that slice and is the one input that drives
+       more than flop D pins. Hold repair may use the kit's hold buffers, so
+       that the 2,904 input bits fit within its buffer limit. The latencies
+       at the ports moved by one or two cycles, and the busy guarantee now
+       asks for at most one accept in two consecutive cycles.
+     - ``make pnr-readout_macros`` (+46.7 ps setup at WC, +10.2 ps hold at
+       BC), ``make pnr-readout``, ``test-readout``,
+       ``test-top-busy_full_load``, ``test-top-full_load_window_loss``

@@ -174,6 +174,7 @@ module tct_readout
   frame_t                           commit_lag;
   frame_t                           staged_lag;
   logic                             cfg_capture;
+  logic                             captured_r;
   logic                             staged_valid_r;
   frame_t                           staged_frame_r;
   cfg_readout_t                     staged_cfg_r;
@@ -357,11 +358,21 @@ module tct_readout
   );
 
   // Take the shadow when the write of frame C starts, while the commit is still pending, and
-  // switch when frame C reaches the ring. Pending clears before the write completes.
+  // switch when frame C reaches the ring. Pending clears before the write completes, except where
+  // a lowered ALIGN_DELAY skips frames, so the shadow is taken once per commit, and the switch
+  // waits for a frame that is written, not one that is only stepped over.
   assign commit_lag  = read_frame - commit_frame;
-  assign cfg_capture = read_valid && commit_pending && !staged_valid_r && !commit_lag[FRAME_W-1];
+  assign cfg_capture = read_valid && commit_pending && !captured_r && !commit_lag[FRAME_W-1];
   assign staged_lag  = step_frame - staged_frame_r;
-  assign cfg_switch  = step && staged_valid_r && !staged_lag[FRAME_W-1];
+  assign cfg_switch  = step && row_we && staged_valid_r && !staged_lag[FRAME_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !commit_pending) begin
+      captured_r <= 1'b0;
+    end else if (cfg_capture) begin
+      captured_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -566,6 +577,28 @@ module tct_readout
         mon_clear
       }
   ));
+
+  // One switch per commit, told apart by the commit frame taken at each capture
+  frame_t capture_commit_r;
+  frame_t switch_commit_r;
+  logic   switched_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switched_r <= 1'b0;
+    end else begin
+      if (cfg_capture) begin
+        capture_commit_r <= commit_frame;
+      end
+      if (cfg_switch) begin
+        switch_commit_r <= capture_commit_r;
+        switched_r <= 1'b1;
+      end
+    end
+  end
+
+  a_one_switch_per_commit :
+  assert property (cfg_switch && switched_r |-> capture_commit_r != switch_commit_r);
 
   // Shadow values hold while a commit is pending
   a_cfg_stable :

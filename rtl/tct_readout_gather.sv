@@ -292,7 +292,9 @@ module tct_readout_gather
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
       read_frame_r <= i_read_frame;
-      read_released_r <= released_map_r[i_read_frame[RELEASED_W-1:0]];
+      // Leave out a frame that the release of this cycle skips, whose bit clears only at the edge
+      read_released_r <= released_map_r[i_read_frame[RELEASED_W-1:0]] &&
+          !(i_rel_valid && skipped[i_read_frame[RELEASED_W-1:0]]);
       read_pair_written_r <= pair_written_r[frame_addr];
       read_mc_written_r <= mc_written_r[frame_addr];
     end

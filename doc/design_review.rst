@@ -12,8 +12,8 @@ Rows 20 to 28 come from a review of the same kind of the change to the reset
 distribution, the position records and the pair arithmetic. Rows 29 onward come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL. Row 34 comes from the layout of the readout unit,
-not from a review.
+specification, and no RTL. Row 34 comes from the layout of the readout unit
+and row 35 from a top-level test of the busy rule, not from a review.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -358,3 +358,18 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - ``make pnr-readout_macros`` (+46.7 ps setup at WC, +10.2 ps hold at
        BC), ``make pnr-readout``, ``test-readout``,
        ``test-top-busy_full_load``, ``test-top-full_load_window_loss``
+   * - 35
+     - A commit at ``C`` = 1,408 lowers ``ALIGN_DELAY`` from 48 to 8, so
+       the releases jump past ``C`` and ``PENDING`` stays set while frames
+       after ``C`` are read. The readout took the shadow again after each
+       switch and switched every five frames, and the busy switch hold held
+       ``o_busy`` for four cycles in every ten. The gather also marked the
+       frame read at the release that skips it as released, because the
+       skipped bits clear only at that edge, so that frame was written.
+     - Medium
+     - The readout takes the shadow once per commit and switches at the
+       first frame written at or after ``C``, and the gather leaves out a
+       frame that the release of the same cycle skips. An assertion in
+       ``tct_readout`` checks that no commit switches the readout twice.
+     - ``test-top-busy_window_20`` (with the busy cases of the verification
+       branch), ``test-top-realign_lower``

@@ -1322,8 +1322,9 @@ whatever their number. A frame whose ``F + 30`` is never released, because it wa
 never released itself or because a lowered ``ALIGN_DELAY`` passed over
 ``F + 30``, is never written, and a window frame that was never written is not
 available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a
-commit with the write of frame ``C``, and an accept uses the values in force when
-its event starts.
+commit with the write of frame ``C``, or with the first frame written after
+``C`` when frame ``C`` is never written, and switches once per commit. An accept
+uses the values in force when its event starts.
 
 An L1 accept for frame ``F`` enters a queue of ``L1A_DEPTH`` entries. An accept
 that finds the queue full is dropped and counted, and the next event sent carries

@@ -9,11 +9,13 @@ architecture or the specification before the affected RTL was written, except
 where the table says otherwise. Rows 15 to 19 come from a review of the same kind
 of the later change to the link buffer, the commit lead and the memory mapping.
 Rows 20 to 28 come from a review of the same kind of the change to the reset
-distribution, the position records and the pair arithmetic. Rows 29 onward come
+distribution, the position records and the pair arithmetic. Rows 29 to 33 come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL. Row 34 comes from no review. It was listed among the
-known issues of the README until it was specified.
+specification, and no RTL. Rows 34 to 38 come from no review. Row 34 was listed
+among the known issues of the README until it was specified, rows 35 and 36
+were found while the model of the busy rule was written, row 37 comes from the
+layout of the readout unit and row 38 from a top-level test of the busy rule.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -382,3 +384,37 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
      - Both cases are stated, the second under "Busy guarantee".
      - ``test-readout`` (the 31 and 31 case expects ``DATA_LOST`` on every
        event)
+   * - 37
+     - An input pin of the readout unit that reaches a register directly and
+       also starts a long path gets its hold buffers on the net that the long
+       path shares. In ``readout_macros`` the path from ``i_rel_frame[1]``
+       through the comparison with ``i_commit_frame`` to the enable of
+       ``staged_frame_r[7]`` passed 32 hold buffers (1,113 ps) and missed
+       setup by 46.2 ps at WC. Registering five of the inputs moved the miss
+       to ``i_mon_clear``.
+     - High
+     - Every input of ``tct_readout`` but the clock and reset enters a
+       register in ``tct_readout_input`` before any logic, and the stream
+       pins leave from a register slice in ``tct_readout_output``. The ready
+       pin selects the loads of that slice and is the one input that drives
+       more than flop D pins. Hold repair may use the kit's hold buffers, so
+       that the 2,904 input bits fit within its buffer limit. The latencies
+       at the ports moved by one or two cycles, and the busy guarantee now
+       asks for at most one accept in two consecutive cycles.
+     - ``make pnr-readout_macros`` (+161 ps setup at WC, +11.2 ps hold at
+       BC), ``make pnr-readout``, ``test-readout``,
+       ``test-top-busy_full_load``, ``test-top-full_load_window_loss``
+   * - 38
+     - A commit at ``C`` = 1,408 lowers ``ALIGN_DELAY`` from 48 to 8, so
+       the releases jump past ``C`` and ``PENDING`` stays set while frames
+       after ``C`` are read. The readout took the shadow again after each
+       switch and switched every five frames, and the busy switch hold held
+       ``o_busy`` for four cycles in every ten. The gather also marked the
+       frame read at the release that skips it as released, because the
+       skipped bits clear only at that edge, so that frame was written.
+     - Medium
+     - The readout takes the shadow once per commit and switches at the
+       first frame written at or after ``C``, and the gather leaves out a
+       frame that the release of the same cycle skips. An assertion in
+       ``tct_readout`` checks that no commit switches the readout twice.
+     - ``test-top-busy_window_20``, ``test-top-realign_lower``

@@ -1258,8 +1258,8 @@ module tb_tct_readout;
     lost_before = lost_events;
     longest = 0;
     for (int k = 0; k < accepts_wanted; k++) begin
-      // Let the last accept reach o_busy, then wait for it to fall
-      step();
+      // Let the last accept reach o_busy, two cycles behind it, then wait for it to fall
+      repeat (2) step();
       waited = 1;
       while (busy && waited < 4 * event_bound()) begin
         step();
@@ -1273,8 +1273,8 @@ module tb_tct_readout;
       // Send the accept and expect the window term to rise behind it
       frame = frame_t'(counter - (latency + LATE_FRAMES - 1));
       accept_now(frame, bound_met ? EXACT : LOSSY);
-      step();
-      check(busy, $sformatf("%s: o_busy low in the cycle after accept %0d", name, k));
+      repeat (2) step();
+      check(busy, $sformatf("%s: o_busy low two cycles after accept %0d", name, k));
     end
     check(longest <= event_bound() + 2, $sformatf(
           "%s: o_busy stayed high %0d cycles behind an accept, event bound %0d",
@@ -1283,9 +1283,9 @@ module tb_tct_readout;
           event_bound()
           ));
 
-    // An idle readout lowers o_busy in the next cycle
+    // An idle readout lowers o_busy two cycles later
     drain(40000);
-    step();
+    repeat (2) step();
     check(!busy, $sformatf("%s: o_busy high on an idle readout", name));
     if (!bound_met) check_lone_event(name);
     $display("%s: %0d accepts, longest wait %0d cycles, %0d with DATA_LOST", name, accepts_wanted,

@@ -48,21 +48,27 @@
 # reader: the same harness, bounded at 30 cycles. That covers the first event
 # with records, which the cover task reaches at step 28, but not the 41 cycles
 # that two events need, because each cycle past 28 adds a minute or more to
-# bitwuzla's run. abc pdr, run on these checks for five minutes, decided none
-# of them. Which records a frame holds, whether it is present, and the release
-# from which frames are written are free, as are accepts of any frame up to 63
-# frames old, backpressure and pauses of the release. The harness follows a
-# record chosen freely by the solver, and the record's frame picks the ring row
-# that the model keeps. A shadow of the output buffer carries each word's kind,
-# whether it came from the followed row and the frame that the reader read for
-# it, so the checks are made on the stream. Headers, masks and trailers must
-# carry their types. Every ring word must come from a frame of its event's
-# window, frames in order. Every word of the followed row must be a record of
-# the frame read, its records must leave in ring order, and the followed record
-# must leave exactly once in every complete event whose window holds it.
-# Because the followed frame is free, every row is covered, and a record can
-# only come from the row of its own frame, so the checks on the followed row
-# cover every record.
+# bitwuzla's run. Splitting the checks does not close the gap. abc pdr, run on
+# all checks and on a_word_kind, a_in_order and a_complete alone for four to
+# six minutes each, decided none of them. Alone, a_word_kind took bitwuzla 31
+# minutes to pass 41 cycles, while a_complete and a_in_order reached only 38
+# and 36 cycles in about 25 minutes, and boolector was slower. Induction fails
+# at once on the output buffer, because nothing ties the words in its head
+# slots and RAM to the harness's shadow, so an unbounded proof needs
+# invariants over the buffer first. Which records a frame holds, whether it is
+# present, and the release from which frames are written are free, as are
+# accepts of any frame up to 63 frames old, backpressure and pauses of the
+# release. The harness follows a record chosen freely by the solver, and the
+# record's frame picks the ring row that the model keeps. A shadow of the
+# output buffer carries each word's kind, whether it came from the followed
+# row and the frame that the reader read for it, so the checks are made on the
+# stream. Headers, masks and trailers must carry their types. Every ring word
+# must come from a frame of its event's window, frames in order. Every word of
+# the followed row must be a record of the frame read, its records must leave
+# in ring order, and the followed record must leave exactly once in every
+# complete event whose window holds it. Because the followed frame is free,
+# every row is covered, and a record can only come from the row of its own
+# frame, so the checks on the followed row cover every record.
 #
 # cover: the reader harness, started at frame 0xFFF8 with every frame released
 # and every word taken, reaches an event that leaves with records (step 28),

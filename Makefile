@@ -65,8 +65,9 @@ PNR_LAYOUTS += csr:formal:tct_csr:i_rst_n
 PNR_LAYOUTS += hist:formal:tct_hist:i_rst_n
 
 # Units that hold macros at full size, from the small build, whose rings and histogram bins match the
-# large build
-PNR_LAYOUTS += ring_macros:small:tct_readout_ring:i_rst_n:70
+# large build. The record ring is laid out inside the readout unit, whose registered inputs stand
+# between it and the ports. Alone, every ring pin would be a port timed against a neighbour clocked
+# at the root of the tree.
 PNR_LAYOUTS += readout_macros:small:tct_readout:i_rst_n:70
 PNR_LAYOUTS += trig_out_macros:small:tct_trig_out:i_rst_n:35
 PNR_LAYOUTS += hist_macros:small:tct_hist:i_rst_n

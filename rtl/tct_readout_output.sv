@@ -2,6 +2,7 @@
 
 module tct_readout_output
   import tct_pkg::*;
+  import tct_readout_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,8 +24,6 @@ module tct_readout_output
     output logic o_sent_last,
     output logic o_sent_lost
 );
-
-  localparam int LOST_BIT = 53;
 
   logic    main_valid_r;
   logic    main_last_r;
@@ -82,7 +81,7 @@ module tct_readout_output
     end else begin
       sent_valid_r <= main_valid_r;
       sent_last_r  <= main_last_r;
-      sent_lost_r  <= main_data_r[LOST_BIT];
+      sent_lost_r  <= main_data_r[TRAILER_LOST_BIT];
     end
   end
 

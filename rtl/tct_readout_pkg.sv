@@ -26,6 +26,11 @@ package tct_readout_pkg;
   localparam int CALIB_SLOT = MULT_SLOT + 1;
   localparam int FRAME_WORDS = CALIB_SLOT + 1;
 
+  // Trailer flags
+  localparam int TRAILER_TRUNC_BIT = 54;
+  localparam int TRAILER_LOST_BIT = 53;
+  localparam int TRAILER_DROPPED_BIT = 52;
+
   // Gather slots, indexed by frame number
   localparam int GATHER_SLOTS = 32;
   localparam int GATHER_SLOT_W = $clog2(GATHER_SLOTS);

@@ -343,9 +343,9 @@ module tct_readout_reader
         item_valid = out_space;
         item_kind = ITEM_TRAILER;
         item_word[63:55] = TYPE_TRAILER;
-        item_word[54] = event_trunc_r;
-        item_word[53] = event_lost_r;
-        item_word[52] = event_dropped_r;
+        item_word[TRAILER_TRUNC_BIT] = event_trunc_r;
+        item_word[TRAILER_LOST_BIT] = event_lost_r;
+        item_word[TRAILER_DROPPED_BIT] = event_dropped_r;
         item_word[31:16] = event_frame_r;
         item_word[15:0] = word_count;
         if (out_space) begin

@@ -26,6 +26,8 @@ module fifo_checker #(
   logic pop_ready;
   logic [WIDTH-1:0] pop_data;
   logic [COUNT_WIDTH-1:0] count;
+  int ideal_compared;
+  int ideal_failed;
 
   logic [WIDTH-1:0] queue[$];
   int push_percent;
@@ -49,6 +51,25 @@ module fifo_checker #(
       .i_pop_ready (pop_ready),
       .o_pop_data  (pop_data),
       .o_count     (count)
+  );
+
+  // Concurrent checks against the ideal FIFO
+  fifo_ideal_sva #(
+      .NAME (NAME),
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ideal_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_push_valid(push_valid),
+      .i_push_ready(push_ready),
+      .i_push_data (push_data),
+      .i_pop_valid (pop_valid),
+      .i_pop_ready (pop_ready),
+      .i_pop_data  (pop_data),
+      .i_count     (count),
+      .o_compared  (ideal_compared),
+      .o_failed    (ideal_failed)
   );
 
   function automatic logic [WIDTH-1:0] random_word();
@@ -182,6 +203,12 @@ module fifo_checker #(
     repeat (STREAM_CYCLES) cycle(1'b0);
     $display("%s: %0d pops in %0d streaming cycles", NAME, pops, STREAM_CYCLES);
     check(pops == STREAM_CYCLES, "full rate not sustained");
+
+    // Fold in the concurrent checks
+    $display("%s: ideal FIFO compared in %0d cycles, %0d mismatches", NAME, ideal_compared,
+             ideal_failed);
+    check(ideal_compared > CYCLES, "ideal FIFO checks did not run");
+    check(ideal_failed == 0, "outputs differ from the ideal FIFO");
 
     $display("%s: done, %0d resets, %0d passed, %0d failed", NAME, resets, o_passed, o_failed);
     o_done = 1'b1;

@@ -15,10 +15,10 @@ module tct_calib_sva
   localparam int WIDE_W = 48;
   localparam int LATENCY = 7;
 
-  logic signed [WIDE_W-1:0] exact;
-  energy_t                  expected;
-  energy_t [LATENCY-1:0]    expected_r;
-  logic    [LATENCY-1:0]    known_r;
+  logic signed [ WIDE_W-1:0] exact;
+  energy_t                   expected;
+  energy_t     [LATENCY-1:0] expected_r;
+  logic        [LATENCY-1:0] known_r;
 
   default clocking @(posedge i_clk);
   endclocking

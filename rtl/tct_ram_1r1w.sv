@@ -66,6 +66,7 @@ module tct_ram_1r1w #(
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r         [DEPTH];
+    logic [WIDTH-1:0] array_rdata;
     logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
     logic             req_we_r;
@@ -84,15 +85,28 @@ module tct_ram_1r1w #(
       end
     end
 
+    // Decode the addresses over the entries, so that an address past the last entry writes nothing
+    // and reads zero
     always_ff @(posedge i_clk) begin
-      if (req_we_r) begin
-        mem_r[req_waddr_r] <= req_wdata_r;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (req_we_r && (req_waddr_r == ADDR_WIDTH'(entry))) begin
+          mem_r[entry] <= req_wdata_r;
+        end
+      end
+    end
+
+    always_comb begin
+      array_rdata = '0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (req_raddr_r == ADDR_WIDTH'(entry)) begin
+          array_rdata = mem_r[entry];
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (req_re_r) begin
-        array_rdata_r <= mem_r[req_raddr_r];
+        array_rdata_r <= array_rdata;
       end
       if (array_read_r) begin
         rdata_r <= array_rdata_r;

@@ -100,6 +100,7 @@ module tct_ram_1p #(
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_r         [DEPTH];
+    logic [WIDTH-1:0] array_rdata;
     logic [WIDTH-1:0] array_rdata_r;
     logic [WIDTH-1:0] rdata_r;
     logic             req_read_r;
@@ -115,12 +116,28 @@ module tct_ram_1p #(
       end
     end
 
+    // Decode the address over the entries, so that an address past the last entry writes nothing
+    // and reads zero
     always_ff @(posedge i_clk) begin
-      if (req_we_r) begin
-        mem_r[req_addr_r] <= req_wdata_r;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (req_we_r && (req_addr_r == ADDR_WIDTH'(entry))) begin
+          mem_r[entry] <= req_wdata_r;
+        end
       end
+    end
+
+    always_comb begin
+      array_rdata = '0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (req_addr_r == ADDR_WIDTH'(entry)) begin
+          array_rdata = mem_r[entry];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (req_read_r) begin
-        array_rdata_r <= mem_r[req_addr_r];
+        array_rdata_r <= array_rdata;
       end
       if (array_read_r) begin
         rdata_r <= array_rdata_r;

@@ -153,8 +153,8 @@ module tct_pair
     end else begin
       if (!i_commit_pending) begin
         switched_r <= 1'b0;
-      end else if (switch_now) begin
-        switched_r <= 1'b1;
+      end else begin
+        switched_r <= switched_r || switch_now;
       end
       if (switch_now) begin
         epoch_r  <= !epoch_r;

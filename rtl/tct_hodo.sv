@@ -151,8 +151,8 @@ module tct_hodo
     end else begin
       if (!i_commit_pending) begin
         rel_switched_r <= 1'b0;
-      end else if (rel_switch) begin
-        rel_switched_r <= 1'b1;
+      end else begin
+        rel_switched_r <= rel_switched_r || rel_switch;
       end
       if (rel_switch) begin
         rel_active_r <= i_cfg.hodo;
@@ -383,8 +383,8 @@ module tct_hodo
     end else begin
       if (!i_commit_pending) begin
         tbl_switched_r <= 1'b0;
-      end else if (tbl_switch) begin
-        tbl_switched_r <= 1'b1;
+      end else begin
+        tbl_switched_r <= tbl_switched_r || tbl_switch;
       end
       if (tbl_switch) begin
         match_active_r <= match_shadow_r;

@@ -203,8 +203,8 @@ module tct_mult_calib
     end else begin
       if (!i_commit_pending) begin
         rel_switched_r <= 1'b0;
-      end else if (rel_switch) begin
-        rel_switched_r <= 1'b1;
+      end else begin
+        rel_switched_r <= rel_switched_r || rel_switch;
       end
       if (rel_switch) begin
         rel_active_r <= i_cfg.calib;
@@ -337,8 +337,8 @@ module tct_mult_calib
     end else begin
       if (!i_commit_pending) begin
         cl_switched_r <= 1'b0;
-      end else if (cl_switch) begin
-        cl_switched_r <= 1'b1;
+      end else begin
+        cl_switched_r <= cl_switched_r || cl_switch;
       end
       if (cl_switch) begin
         cl_active_r <= cl_cfg;

@@ -91,8 +91,8 @@ module tct_position_geometry
       switched_r <= 1'b0;
     end else if (!i_commit_pending) begin
       switched_r <= 1'b0;
-    end else if (switch_now) begin
-      switched_r <= 1'b1;
+    end else begin
+      switched_r <= switched_r || switch_now;
     end
   end
 

@@ -87,6 +87,7 @@ module tct_readout_reader
 
   // Index scan
   frame_t scan_frame_r;
+  frame_t scan_frame_nxt;
   logic [WINDOW_FRAMES_W-1:0] scan_left_r;
   logic scan_issue;
   logic scan_pair;
@@ -413,17 +414,26 @@ module tct_readout_reader
   // Event state
   always_ff @(posedge i_clk) begin
     if (start) begin
-      event_frame_r <= i_head_frame;
-      event_before_r <= i_before;
-      event_after_r <= i_after;
-      event_limit_r <= i_word_limit;
+      event_frame_r   <= i_head_frame;
+      event_before_r  <= i_before;
+      event_after_r   <= i_after;
+      event_limit_r   <= i_word_limit;
       event_dropped_r <= drop_pending_r;
-      scan_frame_r <= i_head_frame - FRAME_W'(i_before);
-    end else begin
-      if (scan_issue) begin
-        scan_frame_r <= scan_frame_r + FRAME_W'(2);
-      end
     end
+  end
+
+  // Start the scan at the first frame of the window, then step two frames a read
+  always_comb begin
+    scan_frame_nxt = scan_frame_r;
+    if (start) begin
+      scan_frame_nxt = i_head_frame - FRAME_W'(i_before);
+    end else if (scan_issue) begin
+      scan_frame_nxt = scan_frame_r + FRAME_W'(2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_frame_r <= scan_frame_nxt;
   end
 
   // Item pipeline, matching the ring's group read

@@ -146,12 +146,19 @@ module tct_pair_judge
         end else begin
           passing = s3_base_r[j] & (i_low_new[j] | entry_pass);
         end
-        entry                = first_entry(passing);
-        candidate.cuts       = s3_cuts_r[j][entry];
-        candidate.cuts.edist = i_entry_edist[entry];
-        candidate.low_new    = i_low_new[j][entry];
-        candidate.entry      = entry;
-        candidate.align_err  = i_pair_align[j][entry];
+        entry = first_entry(passing);
+
+        // Select the entry by compare, because ENTRIES need not be a power of two
+        candidate = '0;
+        for (int k = 0; k < ENTRIES; k++) begin
+          if (entry == ENTRY_W'(k)) begin
+            candidate.cuts       = s3_cuts_r[j][k];
+            candidate.cuts.edist = i_entry_edist[k];
+            candidate.low_new    = i_low_new[j][k];
+            candidate.align_err  = i_pair_align[j][k];
+          end
+        end
+        candidate.entry = entry;
         s4_any_r[set][j]       <= |passing;
         s4_candidate_r[set][j] <= candidate;
       end

@@ -184,6 +184,11 @@ module tb_tct_trig_out;
     end
   endfunction
 
+  // Format a frame offset with its sign. The + flag of %d is not standard and Verilator refuses it.
+  function automatic string signed_text(int value);
+    return (value < 0) ? $sformatf("%0d", value) : $sformatf("+%0d", value);
+  endfunction
+
   function automatic cfg_t random_cfg();
     logic [$bits(cfg_t)+31:0] noise;
     for (int i = 0; i < $bits(cfg_t); i += 32) begin
@@ -916,9 +921,11 @@ module tb_tct_trig_out;
       end
       check(count == 1 && seen_late == late && seen_counter == leave && seen_phase == late,
             $sformatf(
-            "raise to %0d: frame C%+0d left %0d times, late %0d in %0d.%0d, expected late %0d in %0d.%0d",
+            "raise to %0d: frame C%s left %0d times, late %0d in %0d.%0d, expected late %0d in %0d.%0d",
             new_delay,
-            offset,
+            signed_text(
+                offset
+            ),
             count,
             seen_late,
             seen_counter,
@@ -936,7 +943,8 @@ module tb_tct_trig_out;
     first_offset = int'(signed'(frame_t'(first_late - last_commit_frame)));
     last_offset = int'(signed'(frame_t'(last_late - last_commit_frame)));
     late_range = (late_count == 0) ? "none late" :
-        $sformatf("%0d late from C%+0d to C%+0d", late_count, first_offset, last_offset);
+        $sformatf("%0d late from C%s to C%s", late_count, signed_text(first_offset),
+                  signed_text(last_offset));
     $display("raise %0d to %0d at LATENCY %0d then %0d: C %0d, %s, %0d wrong", old_delay,
              new_delay, old_latency, new_latency, last_commit_frame, late_range, wrong);
     read_scalers(1'b0);

@@ -12,12 +12,19 @@ FORMAL_TIMEOUT.readout ?= 1200
 # Tasks of one proof that run side by side, where the proof gives a number
 FORMAL_TASK_JOBS.readout ?= 2
 
+# Limit and jobs of the full runs, which are left out of CI
+FORMAL_FULL_TIMEOUT ?= 7200
+FORMAL_FULL_JOBS ?= 4
+
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
 
 formal_job = $(filter %/$(1).sby,$(FORMAL_JOBS))
 formal_timeout = $(or $(FORMAL_TIMEOUT.$(1)),$(FORMAL_TIMEOUT))
-formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *\#/d;/^ *$$/d;p}' $(call formal_job,$(1)) | awk '{ print $$1 }')
+# A proof's run takes its default tasks, or all of them where none is marked default. The full run
+# takes the rest.
+formal_tasks = $(shell sby --dumpdefaults $(call formal_job,$(1)) 2> /dev/null)
+formal_full_tasks = $(filter-out $(call formal_tasks,$(1)),$(shell sby --dumptasks $(call formal_job,$(1)) 2> /dev/null))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
@@ -64,3 +71,33 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	  fi; \
 	done; \
 	echo "formal $*: passed"
+
+# Run the tasks that a proof leaves out of its own run, such as checks of a bounded task taken
+# one at a time to a depth that does not fit CI, several at once. Each must end in PASS, and
+# each reports its depth and time.
+.PHONY: formal-readout-full
+
+formal-readout-full: formal-%-full:
+	@command -v sby > /dev/null || { echo "formal $*-full: sby is not installed"; exit 1; }
+	@test -n "$(call formal_full_tasks,$*)" || { echo "formal $*-full: no tasks beyond the default ones"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@echo "formal $*-full: limit $(FORMAL_FULL_TIMEOUT) s for tasks $(call formal_full_tasks,$*), $(FORMAL_FULL_JOBS) at once"
+	@rm -rf $(foreach task,$(call formal_full_tasks,$*),$(BUILD_DIR)/formal/$*_$(task))
+	start=$$(date +%s); \
+	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(FORMAL_FULL_TIMEOUT) \
+	  sby -f -j $(FORMAL_FULL_JOBS) --prefix $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby \
+	  $(call formal_full_tasks,$*) 2>&1 | tee $(CURDIR)/$(BUILD_DIR)/formal/$*-full.log || true; \
+	echo "formal $*-full: $$(( $$(date +%s) - start )) s"
+	@failed=0; \
+	for task in $(call formal_full_tasks,$*); do \
+	  dir=$(BUILD_DIR)/formal/$*_$$task; \
+	  depth=$$(sed -n 's/^depth *//p' $$dir/config.sby 2> /dev/null); \
+	  time=$$(sed -n 's/.*summary: Elapsed clock time .*(\([0-9]*\))$$/\1/p' $$dir/logfile.txt 2> /dev/null); \
+	  if tail -n 1 $$dir/logfile.txt 2> /dev/null | grep -qF 'DONE (PASS, rc=0)'; then \
+	    echo "formal $*-full: task $$task passed at depth $$depth in $$time s"; \
+	  else \
+	    echo "formal $*-full: task $$task did not pass"; failed=1; \
+	  fi; \
+	done; \
+	[ $$failed = 0 ] || { echo "formal $*-full: failed"; exit 1; }; \
+	echo "formal $*-full: passed"

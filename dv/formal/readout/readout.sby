@@ -81,13 +81,14 @@
 # tasks replace every undefined constant by a free value.
 
 [tasks]
-reader
-gather_frames
-gather_clusters
-gather_singles
-ring
-rules
-cover
+reader : default
+gather_frames : default
+gather_clusters : default
+gather_singles : default
+ring : default
+rules : default
+cover : default
+full_word_kind full_in_window full_frame_order full_row_frame full_in_order full_complete : full
 
 [options]
 gather_frames: mode prove
@@ -105,11 +106,14 @@ ring: timeout 720
 rules: mode prove
 rules: timeout 720
 reader: mode bmc
-reader: depth 30
+reader: depth 32
 reader: timeout 720
 cover: mode cover
-cover: depth 41
+cover: depth 40
 cover: timeout 720
+full: mode bmc
+full: depth 40
+full: timeout 5400
 
 [engines]
 gather_frames: smtbmc yices
@@ -119,15 +123,17 @@ ring: smtbmc bitwuzla
 rules: abc pdr
 reader: smtbmc bitwuzla
 cover: smtbmc yices
+full: smtbmc bitwuzla
 
 [script]
 gather_frames: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_FRAMES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1r1w.sv tct_readout_gather.sv tct_readout_gather_check.sv --top tct_readout_gather_check
 gather_clusters: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_CLUSTERS tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1r1w.sv tct_readout_gather.sv tct_readout_gather_check.sv --top tct_readout_gather_check
 gather_singles: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_SINGLES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1r1w.sv tct_readout_gather.sv tct_readout_gather_check.sv --top tct_readout_gather_check
 ring: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv tct_ram_1p.sv tct_readout_ring.sv tct_readout_check_ring.sv tct_readout_ring_check.sv --top tct_readout_ring_check
-rules: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_RULES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
-reader: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
-cover: read_slang -DTCT_BUILD_FORMAL -DTCT_COVER_DIRECT tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
+rules: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_RULES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
+reader: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
+full: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
+cover: read_slang -DTCT_BUILD_FORMAL -DTCT_COVER_DIRECT tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
 gather_frames: prep -top tct_readout_gather_check
 gather_clusters: prep -top tct_readout_gather_check
 gather_singles: prep -top tct_readout_gather_check
@@ -135,6 +141,13 @@ ring: prep -top tct_readout_ring_check
 rules: prep -top tct_readout_check
 reader: prep -top tct_readout_check
 cover: prep -top tct_readout_check
+full: prep -top tct_readout_check
+full_word_kind: chformal -assert -remove t:$check c:a_word_kind %d
+full_in_window: chformal -assert -remove t:$check c:a_in_window %d
+full_frame_order: chformal -assert -remove t:$check c:a_frame_order %d
+full_row_frame: chformal -assert -remove t:$check c:a_row_frame %d
+full_in_order: chformal -assert -remove t:$check c:a_in_order %d
+full_complete: chformal -assert -remove t:$check c:a_complete %d
 flatten
 memory_map
 opt -full
@@ -152,7 +165,7 @@ rules: setundef -anyseq
 ../../../rtl/macro_models/fakeregfile_128x64.sv
 ../../../rtl/tct_ram_1p.sv
 ../../../rtl/tct_ram_1r1w.sv
-../../../rtl/tct_fifo.sv
+../fifo/tct_fifo_ideal.sv
 ../../../rtl/tct_readout_gather.sv
 ../../../rtl/tct_readout_writer.sv
 ../../../rtl/tct_readout_ring.sv
@@ -162,5 +175,6 @@ rules: setundef -anyseq
 tct_readout_check_pkg.sv
 tct_readout_gather_check.sv
 tct_readout_check.sv
+tct_fifo_as_ideal.sv
 tct_readout_check_ring.sv
 tct_readout_ring_check.sv

@@ -30,21 +30,12 @@ module tct_readout_check
     input index_entry_t [            1:0] i_free_index_entry
 );
 
-  localparam int SHADOW_DEPTH = 8;
-  localparam int SHADOW_COUNT_W = $clog2(SHADOW_DEPTH + 1);
-
   typedef enum logic [1:0] {
     WORD_HEADER,
     WORD_RECORD,
     WORD_MASK,
     WORD_TRAILER
   } word_kind_e;
-
-  typedef struct packed {
-    word_kind_e kind;
-    logic       tracked;
-    frame_t     frame;
-  } shadow_t;
 
   logic                                                    started_r = 1'b0;
   logic                                                    phase_r;
@@ -108,7 +99,10 @@ module tct_readout_check
   logic         [                   2:0]                   watch_slot_r;
   logic                                                    watch_fed_r;
   logic                                                    watch_delivered;
-  logic                                                    beat;
+  logic                                                    push;
+  word_kind_e                                              push_kind;
+  record_t                                                 push_word;
+  frame_t                                                  push_frame;
   logic         [                   8:0]                   word_type;
   logic                                                    is_header;
   logic                                                    is_record;
@@ -131,11 +125,6 @@ module tct_readout_check
   logic                                                    watch_in_window;
   frame_t                                                  key_step;
   frame_t       [GROUP_READ_LATENCY-1:0]                   item_frame_r;
-  logic                                                    shadow_push;
-  shadow_t                                                 shadow_in;
-  shadow_t      [      SHADOW_DEPTH-1:0]                   shadow_r;
-  logic         [    SHADOW_COUNT_W-1:0]                   shadow_count_r;
-  shadow_t                                                 shadow_out;
   logic                                                    is_tracked;
   frame_t                                                  read_offset;
   frame_t                                                  last_read_offset_r;
@@ -361,51 +350,28 @@ module tct_readout_check
     end
   end
 
-  // Follow each word through the reader's output buffer with its kind, whether it came from the
-  // followed row, and the frame whose row the reader read for it
+  // Check the words as they enter the reader's output buffer, with the frame whose row the reader
+  // read for each. The FIFO proof carries them through the buffer in order.
   always_ff @(posedge i_clk) begin
     item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], u_reader.current_frame_r};
   end
 
-  assign shadow_push = u_reader.out_valid;
-  assign shadow_in.kind = word_kind_e'(2'(u_reader.out_kind));
-  assign shadow_in.tracked = group_tracked;
-  assign shadow_in.frame = item_frame_r[GROUP_READ_LATENCY-1];
-  assign shadow_out = shadow_r[0];
+  assign push = u_reader.out_valid;
+  assign push_kind = word_kind_e'(2'(u_reader.out_kind));
+  assign push_word = u_reader.out_word;
+  assign push_frame = item_frame_r[GROUP_READ_LATENCY-1];
 
-  always_ff @(posedge i_clk) begin
-    if (!started_r) begin
-      shadow_count_r <= '0;
-    end else begin
-      shadow_count_r <= shadow_count_r + SHADOW_COUNT_W'(shadow_push) - SHADOW_COUNT_W'(beat);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < SHADOW_DEPTH; slot++) begin
-      if (shadow_push && SHADOW_COUNT_W'(slot) == shadow_count_r - SHADOW_COUNT_W'(beat)) begin
-        shadow_r[slot] <= shadow_in;
-      end else if (beat && slot + 1 < SHADOW_DEPTH) begin
-        shadow_r[slot] <= shadow_r[slot+1];
-      end
-    end
-  end
-
-  // The shadow holds a word for every word of the output buffer, and no word is offered to a full
-  // buffer
-  `RULE_CHECK(
-      a_shadow_count,
-      !started_r || (shadow_count_r == u_reader.out_count && (!shadow_push || u_reader.out_push_ready)))
+  // No word is offered to a full buffer
+  `RULE_CHECK(a_out_room, !started_r || !push || u_reader.out_push_ready)
 
   // Take the event apart
-  assign beat = axis_tvalid && i_axis_tready;
-  assign word_type = axis_tdata[63:55];
-  assign is_header = beat && shadow_out.kind == WORD_HEADER;
-  assign is_trailer = beat && shadow_out.kind == WORD_TRAILER;
-  assign is_tracked = beat && shadow_out.kind == WORD_RECORD && shadow_out.tracked;
+  assign word_type = push_word[63:55];
+  assign is_header = push && push_kind == WORD_HEADER;
+  assign is_trailer = push && push_kind == WORD_TRAILER;
+  assign is_tracked = push && push_kind == WORD_RECORD && group_tracked;
   assign is_record = is_tracked && (word_type == TYPE_CLUSTER || word_type == TYPE_SINGLE);
-  assign record_frame = (word_type == TYPE_CLUSTER) ? axis_tdata[29:14] : axis_tdata[15:0];
-  assign record_key = record_order(axis_tdata);
+  assign record_frame = (word_type == TYPE_CLUSTER) ? push_word[29:14] : push_word[15:0];
+  assign record_key = record_order(push_word);
 
   // Compare identity bits only, which are all that the ring task proves of a ring word
   assign watch_word = watch_slot_r[2] ? make_single(
@@ -413,10 +379,10 @@ module tct_readout_check
   ) : make_cluster(
       watch_frame_r, watch_top_r, watch_slot_r[1:0]
   );
-  assign is_watch = is_record && identity_bits(axis_tdata) == identity_bits(watch_word);
+  assign is_watch = is_record && identity_bits(push_word) == identity_bits(watch_word);
 
   assign window_first = event_frame_r - FRAME_W'(before_r);
-  assign read_offset = shadow_out.frame - window_first;
+  assign read_offset = push_frame - window_first;
   assign in_window = read_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
   assign watch_offset = watch_frame_r - window_first;
   assign watch_in_window = watch_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
@@ -431,9 +397,9 @@ module tct_readout_check
       events_r <= '0;
     end else if (is_header) begin
       in_event_r <= 1'b1;
-      event_frame_r <= axis_tdata[31:16];
-      before_r <= axis_tdata[8+:WINDOW_W];
-      after_r <= axis_tdata[0+:WINDOW_W];
+      event_frame_r <= push_word[31:16];
+      before_r <= push_word[8+:WINDOW_W];
+      after_r <= push_word[0+:WINDOW_W];
       keyed_r <= 1'b0;
       read_seen_r <= 1'b0;
       watch_count_r <= '0;
@@ -442,7 +408,7 @@ module tct_readout_check
       if (events_r != 2'd3) begin
         events_r <= events_r + 2'd1;
       end
-    end else if (beat && shadow_out.kind == WORD_RECORD) begin
+    end else if (push && push_kind == WORD_RECORD) begin
       read_seen_r <= 1'b1;
       last_read_offset_r <= read_offset;
       if (is_record) begin
@@ -458,25 +424,25 @@ module tct_readout_check
 `ifdef TCT_PROOF_ORDER
   // Headers, masks and trailers are where the reader put them
   a_word_kind :
-  assert property (@(posedge i_clk) !started_r || !beat
-      || (shadow_out.kind == WORD_HEADER && word_type == TYPE_HEADER)
-      || (shadow_out.kind == WORD_MASK && word_type == TYPE_MASK)
-      || (shadow_out.kind == WORD_TRAILER && word_type == TYPE_TRAILER)
-      || shadow_out.kind == WORD_RECORD);
+  assert property (@(posedge i_clk) !started_r || !push
+      || (push_kind == WORD_HEADER && word_type == TYPE_HEADER)
+      || (push_kind == WORD_MASK && word_type == TYPE_MASK)
+      || (push_kind == WORD_TRAILER && word_type == TYPE_TRAILER)
+      || push_kind == WORD_RECORD);
 
   // Every ring word is read from a frame of the event's window, frames in order
   a_in_window :
-  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+  assert property (@(posedge i_clk) !started_r || !push || push_kind != WORD_RECORD
       || (in_event_r && in_window));
 
   a_frame_order :
-  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+  assert property (@(posedge i_clk) !started_r || !push || push_kind != WORD_RECORD
       || !read_seen_r || read_offset >= last_read_offset_r);
 
   // A word of the followed row is a record of the frame that was read
   a_row_frame :
   assert property (@(posedge i_clk) !started_r || !is_tracked || (word_type == TYPE_POSITION)
-      || (word_type == TYPE_POLAR) || (is_record && record_frame == shadow_out.frame));
+      || (word_type == TYPE_POLAR) || (is_record && record_frame == push_frame));
 
   // Records of the followed row leave in ring order, so none twice
   a_in_order :
@@ -486,7 +452,7 @@ module tct_readout_check
 
   // A complete event holds the followed record exactly once when it lies in the window
   a_complete :
-  assert property (@(posedge i_clk) !started_r || !is_trailer || axis_tdata[54] || axis_tdata[53]
+  assert property (@(posedge i_clk) !started_r || !is_trailer || push_word[TRAILER_TRUNC_BIT] || push_word[TRAILER_LOST_BIT]
       || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
 
 `endif
@@ -500,8 +466,8 @@ module tct_readout_check
   cover property (@(posedge i_clk) started_r && is_trailer && keyed_r && events_r == 2'd1);
 
   c_watch_sent :
-  cover property (@(posedge i_clk) started_r && is_trailer && !axis_tdata[54] && !axis_tdata[53]
-      && watch_count_r == 2'd1);
+  cover property (@(posedge i_clk) started_r && is_trailer && !push_word[TRAILER_TRUNC_BIT]
+      && !push_word[TRAILER_LOST_BIT] && watch_count_r == 2'd1);
 
 endmodule
 

@@ -1,9 +1,10 @@
-# Readout order proof, split at the gather output
+# Readout order proof, split at the gather output and the output buffer
 #
 # The property is that readout returns each record in its window once and in
 # order. It is proved in parts that meet at the gather's output, with the same
-# record encoding on both sides (tct_readout_check_pkg.sv): each record word is
-# built from its frame, half and slot, so that every record can be told apart.
+# record encoding on both sides (tct_readout_check_pkg.sv), and at the input of
+# the reader's output buffer. Each record word is built from its frame, half
+# and slot, so that every record can be told apart.
 # No commit is made, so the reset window (2 frames before, 2 after, 4095
 # records) holds. Pair, multiplicity and calibration records are not fed, and
 # frames are released in order, with pauses but without the skips of a lowered
@@ -39,41 +40,55 @@
 # writes only with the row write, and group indices within the row. The rules
 # task proves these for the real writer and reader.
 #
+# reader, rules, cover and the checks below read both FIFOs of the reader,
+# the span queue (DEPTH 12) and the output buffer (DEPTH 8), as the ideal FIFO
+# (tct_fifo_as_ideal.sv in place of tct_fifo.sv). The FIFO proof shows that
+# tct_fifo equals tct_fifo_ideal at its ports in every cycle, unbounded, for
+# both depths, so the reader behaves the same with either. The checks are made
+# on the words as they enter the output buffer (its push side, reached by
+# hierarchical reference into the reader), which the ideal FIFO returns in
+# order, once each, on the stream.
+#
 # rules: the writer, the model ring, the accept queue and the reader, with the
 # gather replaced by its guarantee, unbounded by abc pdr. It proves the ring
-# rules above, that no word is offered to a full output buffer, and that the
-# harness's shadow of the output buffer holds as many words as the buffer. The
-# reader and cover tasks assume these.
+# rules above and that no word is offered to a full output buffer. The other
+# tasks assume these.
 #
-# reader: the same harness, bounded at 30 cycles. That covers the first event
-# with records, which the cover task reaches at step 28, but not the 41 cycles
-# that two events need, because each cycle past 28 adds a minute or more to
-# bitwuzla's run. Splitting the checks does not close the gap. abc pdr, run on
-# all checks and on a_word_kind, a_in_order and a_complete alone for four to
-# six minutes each, decided none of them. Alone, a_word_kind took bitwuzla 31
-# minutes to pass 41 cycles, while a_complete and a_in_order reached only 38
-# and 36 cycles in about 25 minutes, and boolector was slower. Induction fails
-# at once on the output buffer, because nothing ties the words in its head
-# slots and RAM to the harness's shadow, so an unbounded proof needs
-# invariants over the buffer first. Which records a frame holds, whether it is
-# present, and the release from which frames are written are free, as are
-# accepts of any frame up to 63 frames old, backpressure and pauses of the
-# release. The harness follows a record chosen freely by the solver, and the
-# record's frame picks the ring row that the model keeps. A shadow of the
-# output buffer carries each word's kind, whether it came from the followed
-# row and the frame that the reader read for it, so the checks are made on the
-# stream. Headers, masks and trailers must carry their types. Every ring word
-# must come from a frame of its event's window, frames in order. Every word of
-# the followed row must be a record of the frame read, its records must leave
-# in ring order, and the followed record must leave exactly once in every
-# complete event whose window holds it. Because the followed frame is free,
-# every row is covered, and a record can only come from the row of its own
-# frame, so the checks on the followed row cover every record.
+# The harness follows a record chosen freely by the solver, and the record's
+# frame picks the ring row that the model keeps. Which records a frame holds,
+# whether it is present, and the release from which frames are written are
+# free, as are accepts of any frame up to 63 frames old, backpressure and
+# pauses of the release. Headers, masks and trailers must carry their types
+# (a_word_kind). Every ring word must come from a frame of its event's window
+# (a_in_window), frames in order (a_frame_order). Every word of the followed
+# row must be a record of the frame read (a_row_frame), its records must leave
+# in ring order (a_in_order), and the followed record must leave exactly once
+# in every complete event whose window holds it (a_complete). Because the
+# followed frame is free, every row is covered, and a record can only come
+# from the row of its own frame, so the checks on the followed row cover every
+# record.
+#
+# reader: a_word_kind, a_in_window and a_frame_order, unbounded by
+# k-induction of depth 3. The a_hold invariants walk the reader's item
+# pipeline from its oldest item as the harness will take it, tie the
+# harness's event to the reader's, and order the frames still to be read
+# (index reads in flight, the second frame of a read, the span queue and the
+# span being read) behind the last record walked and within the window.
+#
+# row_frame, in_order, complete: a_row_frame, a_in_order and a_complete, each
+# alone, bounded at 35 cycles, which fits the proof's time in CI. Two events
+# with records need 40 cycles (the cover below), and make formal-readout-full
+# runs the same checks to that depth in full_row_frame, full_in_order and
+# full_complete. All six checks in one bitwuzla run reached only 35 cycles in
+# 12 minutes, and abc pdr decided nothing in 10 minutes. These three checks
+# need invariants over the writer's rank stage, the followed row and the group
+# reads in flight as well, which do not close yet.
 #
 # cover: the reader harness, started at frame 0xFFF8 with every frame released
-# and every word taken, reaches an event that leaves with records (step 28),
-# a complete event that carries the followed record (step 36) and two events
-# with records one after the other (step 40, so depth 41).
+# and every word taken, reaches an event that enters the output buffer with
+# records (step 27), a complete event that carries the followed record (step
+# 35) and two events with records one after the other (step 39, so depth 40).
+# A trace of this harness is also one of the general harness.
 #
 # Yosys treats memory bits that are only ever written with a constant as that
 # constant, so the garbage of never-written entries is not modelled in those
@@ -81,14 +96,12 @@
 # tasks replace every undefined constant by a free value.
 
 [tasks]
-reader : default
-gather_frames : default
-gather_clusters : default
-gather_singles : default
-ring : default
-rules : default
-cover : default
-full_word_kind full_in_window full_frame_order full_row_frame full_in_order full_complete : full
+reader gather_frames gather_clusters gather_singles ring rules cover : default
+row_frame in_order complete : default bounded
+full_row_frame full_in_order full_complete : full
+row_frame full_row_frame : keep_row_frame
+in_order full_in_order : keep_in_order
+complete full_complete : keep_complete
 
 [options]
 gather_frames: mode prove
@@ -105,15 +118,18 @@ ring: depth 2
 ring: timeout 720
 rules: mode prove
 rules: timeout 720
-reader: mode bmc
-reader: depth 32
+reader: mode prove
+reader: depth 3
 reader: timeout 720
-cover: mode cover
-cover: depth 40
-cover: timeout 720
+bounded: mode bmc
+bounded: depth 35
+bounded: timeout 720
 full: mode bmc
 full: depth 40
 full: timeout 5400
+cover: mode cover
+cover: depth 40
+cover: timeout 720
 
 [engines]
 gather_frames: smtbmc yices
@@ -121,9 +137,10 @@ gather_clusters: smtbmc bitwuzla
 gather_singles: smtbmc yices
 ring: smtbmc bitwuzla
 rules: abc pdr
-reader: smtbmc bitwuzla
-cover: smtbmc yices
+reader: smtbmc yices
+bounded: smtbmc bitwuzla
 full: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 gather_frames: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_FRAMES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1r1w.sv tct_readout_gather.sv tct_readout_gather_check.sv --top tct_readout_gather_check
@@ -132,6 +149,7 @@ gather_singles: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_SINGLES tct_pkg.sv tct
 ring: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv tct_ram_1p.sv tct_readout_ring.sv tct_readout_check_ring.sv tct_readout_ring_check.sv --top tct_readout_ring_check
 rules: read_slang -DTCT_BUILD_FORMAL -DTCT_PROOF_RULES tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
 reader: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
+bounded: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
 full: read_slang -DTCT_BUILD_FORMAL tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
 cover: read_slang -DTCT_BUILD_FORMAL -DTCT_COVER_DIRECT tct_pkg.sv tct_readout_pkg.sv tct_readout_check_pkg.sv fakeregfile_64x64.sv fakeregfile_128x64.sv tct_ram_1p.sv tct_ram_1r1w.sv tct_fifo_ideal.sv tct_fifo_as_ideal.sv tct_readout_writer.sv tct_readout_check_ring.sv tct_readout_queue.sv tct_readout_mask.sv tct_readout_reader.sv tct_readout_check.sv --top tct_readout_check
 gather_frames: prep -top tct_readout_gather_check
@@ -140,14 +158,13 @@ gather_singles: prep -top tct_readout_gather_check
 ring: prep -top tct_readout_ring_check
 rules: prep -top tct_readout_check
 reader: prep -top tct_readout_check
-cover: prep -top tct_readout_check
+bounded: prep -top tct_readout_check
 full: prep -top tct_readout_check
-full_word_kind: chformal -assert -remove t:$check c:a_word_kind %d
-full_in_window: chformal -assert -remove t:$check c:a_in_window %d
-full_frame_order: chformal -assert -remove t:$check c:a_frame_order %d
-full_row_frame: chformal -assert -remove t:$check c:a_row_frame %d
-full_in_order: chformal -assert -remove t:$check c:a_in_order %d
-full_complete: chformal -assert -remove t:$check c:a_complete %d
+cover: prep -top tct_readout_check
+reader: chformal -assert -remove c:a_row_frame c:a_in_order c:a_complete
+keep_row_frame: chformal -assert -remove t:$check c:a_row_frame %d
+keep_in_order: chformal -assert -remove t:$check c:a_in_order %d
+keep_complete: chformal -assert -remove t:$check c:a_complete %d
 flatten
 memory_map
 opt -full

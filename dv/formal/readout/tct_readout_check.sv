@@ -452,8 +452,170 @@ module tct_readout_check
 
   // A complete event holds the followed record exactly once when it lies in the window
   a_complete :
-  assert property (@(posedge i_clk) !started_r || !is_trailer || push_word[TRAILER_TRUNC_BIT] || push_word[TRAILER_LOST_BIT]
-      || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+  assert property (@(posedge i_clk) !started_r || !is_trailer || push_word[TRAILER_TRUNC_BIT]
+      || push_word[TRAILER_LOST_BIT] || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+
+  // Invariants of the reader for induction. The items in the reader's pipeline are walked from the
+  // oldest, from the harness's event state, as the harness will take them, and the frames still
+  // to be read are ordered behind the last record walked.
+  localparam int STAGES = GROUP_READ_LATENCY;
+  localparam int SPAN_DEPTH = 12;
+  localparam int OUT_DEPTH = 8;
+  localparam frame_t WINDOW_LAST = FRAME_W'(RESET_BEFORE + RESET_AFTER);
+  localparam frame_t SCAN_END = FRAME_W'(RESET_BEFORE + RESET_AFTER + 1);
+  localparam logic [1:0] READER_IDLE = 2'd0;
+  localparam logic [1:0] READER_BODY = 2'd1;
+
+  word_kind_e   [STAGES-1:0] stage_kind;
+  record_t      [STAGES-1:0] stage_word;
+  logic                      walk_ok;
+  logic                      walk_in_event;
+  frame_t                    walk_frame;
+  logic                      walk_seen;
+  frame_t                    walk_last;
+  frame_t                    walk_offset;
+  logic         [       1:0] reader_state;
+  logic                      reading;
+  frame_t                    reader_first;
+  frame_t                    scan_offset;
+  frame_t                    current_offset;
+  frame_t                    second_offset;
+  frame_t       [INDEX_READ_LATENCY-1:0] lookup_offset;
+  frame_t       [INDEX_READ_LATENCY-1:0] lookup_end;
+  logic         [       3:0] span_count;
+  frame_t       [SPAN_DEPTH-1:0] span_offset;
+  index_entry_t [SPAN_DEPTH-1:0] span_entry;
+  frame_t                    span_newest;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    assign stage_kind[stage] = word_kind_e'(2'(u_reader.stage_kind_r[stage]));
+    assign stage_word[stage] = u_reader.stage_word_r[stage];
+  end
+
+  // Walk the pipeline from its oldest item
+  always_comb begin
+    walk_ok = 1'b1;
+    walk_in_event = in_event_r;
+    walk_frame = event_frame_r;
+    walk_seen = read_seen_r;
+    walk_last = last_read_offset_r;
+    walk_offset = '0;
+    for (int stage = STAGES - 1; stage >= 0; stage--) begin
+      if (u_reader.stage_valid_r[stage]) begin
+        unique case (stage_kind[stage])
+          WORD_HEADER: begin
+            if (walk_in_event || stage_word[stage][63:55] != TYPE_HEADER
+                || stage_word[stage][15:8] != 8'(RESET_BEFORE)
+                || stage_word[stage][7:0] != 8'(RESET_AFTER)) begin
+              walk_ok = 1'b0;
+            end
+            walk_in_event = 1'b1;
+            walk_frame = stage_word[stage][31:16];
+            walk_seen = 1'b0;
+          end
+          WORD_TRAILER: begin
+            if (!walk_in_event || stage_word[stage][63:55] != TYPE_TRAILER) begin
+              walk_ok = 1'b0;
+            end
+            walk_in_event = 1'b0;
+          end
+          WORD_RECORD: begin
+            walk_offset = item_frame_r[stage] - (walk_frame - FRAME_W'(RESET_BEFORE));
+            if (!walk_in_event || walk_offset > WINDOW_LAST
+                || (walk_seen && walk_offset < walk_last)) begin
+              walk_ok = 1'b0;
+            end
+            walk_seen = 1'b1;
+            walk_last = walk_offset;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Offsets of the frames still to be read, in the reader's window
+  assign reader_state = 2'(u_reader.state_r);
+  assign reading = reader_state == READER_BODY;
+  assign reader_first = u_reader.event_frame_r - FRAME_W'(u_reader.event_before_r);
+  assign scan_offset = u_reader.scan_frame_r - reader_first;
+  assign current_offset = u_reader.current_frame_r - reader_first;
+  assign second_offset = u_reader.second_frame_r - reader_first;
+  assign span_count = u_reader.u_span_fifo.u_ideal.count_r;
+
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_lookup
+    assign lookup_offset[stage] = u_reader.lookup_frame_r[stage] - reader_first;
+    assign lookup_end[stage] = lookup_offset[stage]
+        + (u_reader.lookup_pair_r[stage] ? FRAME_W'(2) : FRAME_W'(1));
+  end
+
+  assign span_newest = span_offset[span_count-4'd1];
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span
+    assign span_entry[slot] = u_reader.u_span_fifo.u_ideal.entry_r[slot];
+    assign span_offset[slot] = span_entry[slot].frame - reader_first;
+  end
+
+  a_hold_walk :
+  assert property (@(posedge i_clk) !started_r || (walk_ok
+      && walk_in_event == (reader_state != READER_IDLE)
+      && (reader_state == READER_IDLE || walk_frame == u_reader.event_frame_r)));
+
+  a_hold_windows :
+  assert property (@(posedge i_clk) !started_r
+      || ((!in_event_r || (before_r == WINDOW_W'(RESET_BEFORE) && after_r == WINDOW_W'(RESET_AFTER)))
+      && (reader_state == READER_IDLE || (u_reader.event_before_r == WINDOW_W'(RESET_BEFORE)
+      && u_reader.event_after_r == WINDOW_W'(RESET_AFTER)))));
+
+  a_hold_counts :
+  assert property (@(posedge i_clk) !started_r || (span_count <= 4'(SPAN_DEPTH)
+      && u_reader.u_out_fifo.u_ideal.count_r <= 4'(OUT_DEPTH)));
+
+  a_hold_idle :
+  assert property (@(posedge i_clk) !started_r || reading || (u_reader.scan_left_r == '0
+      && u_reader.lookup_valid_r == '0 && !u_reader.second_valid_r && span_count == '0
+      && !u_reader.current_valid_r));
+
+  a_hold_scan :
+  assert property (@(posedge i_clk) !started_r || !reading || (scan_offset <= SCAN_END + 1
+      && (u_reader.scan_left_r == '0 || (scan_offset + FRAME_W'(u_reader.scan_left_r) == SCAN_END
+      && !scan_offset[0])) && (!walk_seen || walk_last < scan_offset)));
+
+  // Lookups, then the second frame of a read, then queued spans, then the span being read, and
+  // behind them the last record walked
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_lookup_hold
+    a_hold_lookup :
+    assert property (@(posedge i_clk) !started_r || !reading || !u_reader.lookup_valid_r[stage]
+        || (lookup_offset[stage] <= WINDOW_LAST && lookup_end[stage] <= SCAN_END
+        && lookup_end[stage] <= scan_offset
+        && (stage == 0 || !u_reader.lookup_valid_r[stage > 0 ? stage - 1 : 0]
+        || lookup_end[stage] <= lookup_offset[stage > 0 ? stage - 1 : 0])
+        && (!u_reader.second_valid_r || second_offset < lookup_offset[stage])
+        && (!u_reader.current_valid_r || current_offset < lookup_offset[stage])
+        && (span_count == '0 || span_newest < lookup_offset[stage])
+        && (!walk_seen || walk_last <= lookup_offset[stage])));
+  end
+
+  a_hold_second :
+  assert property (@(posedge i_clk) !started_r || !reading || !u_reader.second_valid_r
+      || (second_offset <= WINDOW_LAST && second_offset < scan_offset
+      && (!u_reader.current_valid_r || current_offset < second_offset)
+      && (!walk_seen || walk_last <= second_offset)));
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_hold
+    a_hold_span :
+    assert property (@(posedge i_clk) !started_r || !reading || span_count <= 4'(slot)
+        || (span_offset[slot] <= WINDOW_LAST && span_offset[slot] < scan_offset
+        && (slot == 0 || span_offset[slot > 0 ? slot - 1 : 0] < span_offset[slot])
+        && (!u_reader.second_valid_r || span_offset[slot] < second_offset)
+        && (!u_reader.current_valid_r || current_offset < span_offset[slot])
+        && (!walk_seen || walk_last <= span_offset[slot])));
+  end
+
+  a_hold_current :
+  assert property (@(posedge i_clk) !started_r || !reading || !u_reader.current_valid_r
+      || (current_offset <= WINDOW_LAST && current_offset < scan_offset
+      && (!walk_seen || walk_last <= current_offset)));
 
 `endif
 

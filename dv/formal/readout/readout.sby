@@ -98,7 +98,7 @@
 [tasks]
 reader gather_frames gather_clusters gather_singles ring rules cover : default
 row_frame in_order complete : default bounded
-full_row_frame full_in_order full_complete : full
+full_in_order full_complete full_row_frame : full
 row_frame full_row_frame : keep_row_frame
 in_order full_in_order : keep_in_order
 complete full_complete : keep_complete

@@ -74,23 +74,24 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 
 # Run the tasks that a proof leaves out of its own run, such as checks of a bounded task taken
 # one at a time to a depth that does not fit CI, several at once. Each must end in PASS, and
-# each reports its depth and time.
+# each reports its depth and time. They run in a folder of their own, because sby keeps the
+# status of every task that shares a prefix in one file, which the proof's own run removes.
 .PHONY: formal-readout-full
 
 formal-readout-full: formal-%-full:
 	@command -v sby > /dev/null || { echo "formal $*-full: sby is not installed"; exit 1; }
 	@test -n "$(call formal_full_tasks,$*)" || { echo "formal $*-full: no tasks beyond the default ones"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/formal
+	@mkdir -p $(BUILD_DIR)/formal/full
 	@echo "formal $*-full: limit $(FORMAL_FULL_TIMEOUT) s for tasks $(call formal_full_tasks,$*), $(FORMAL_FULL_JOBS) at once"
-	@rm -rf $(foreach task,$(call formal_full_tasks,$*),$(BUILD_DIR)/formal/$*_$(task))
+	@rm -rf $(BUILD_DIR)/formal/full/$* $(foreach task,$(call formal_full_tasks,$*),$(BUILD_DIR)/formal/full/$*_$(task))
 	start=$$(date +%s); \
 	cd $(dir $(call formal_job,$*)) && TMPDIR=/tmp timeout $(FORMAL_FULL_TIMEOUT) \
-	  sby -f -j $(FORMAL_FULL_JOBS) --prefix $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby \
-	  $(call formal_full_tasks,$*) 2>&1 | tee $(CURDIR)/$(BUILD_DIR)/formal/$*-full.log || true; \
+	  sby -f -j $(FORMAL_FULL_JOBS) --prefix $(CURDIR)/$(BUILD_DIR)/formal/full/$* $*.sby \
+	  $(call formal_full_tasks,$*) 2>&1 | tee $(CURDIR)/$(BUILD_DIR)/formal/full/$*.log || true; \
 	echo "formal $*-full: $$(( $$(date +%s) - start )) s"
 	@failed=0; \
 	for task in $(call formal_full_tasks,$*); do \
-	  dir=$(BUILD_DIR)/formal/$*_$$task; \
+	  dir=$(BUILD_DIR)/formal/full/$*_$$task; \
 	  depth=$$(sed -n 's/^depth *//p' $$dir/config.sby 2> /dev/null); \
 	  time=$$(sed -n 's/.*summary: Elapsed clock time .*(\([0-9]*\))$$/\1/p' $$dir/logfile.txt 2> /dev/null); \
 	  if tail -n 1 $$dir/logfile.txt 2> /dev/null | grep -qF 'DONE (PASS, rc=0)'; then \

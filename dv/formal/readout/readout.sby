@@ -68,21 +68,26 @@
 # from the row of its own frame, so the checks on the followed row cover every
 # record.
 #
-# reader: a_word_kind, a_in_window and a_frame_order, unbounded by
-# k-induction of depth 3. The a_hold invariants walk the reader's item
+# reader: a_word_kind, a_in_window, a_frame_order and a_row_frame, unbounded
+# by k-induction of depth 3. The a_hold invariants walk the reader's item
 # pipeline from its oldest item as the harness will take it, tie the
 # harness's event to the reader's, and order the frames still to be read
 # (index reads in flight, the second frame of a read, the span queue and the
-# span being read) behind the last record walked and within the window.
+# span being read) behind the last record walked and within the window. For
+# the followed row they follow each frame through the gather, rank and write
+# stages, keep the rank stage and the row written to hold records of their
+# own frame only, tie every index entry and span of the followed row to the
+# model's entry until the writer passes its frame, and follow every group read
+# in flight with the frame, first word and word count it was read for.
 #
-# row_frame, in_order, complete: a_row_frame, a_in_order and a_complete, each
-# alone, bounded at 35 cycles, which fits the proof's time in CI. Two events
-# with records need 40 cycles (the cover below), and make formal-readout-full
-# runs the same checks to that depth in full_row_frame, full_in_order and
-# full_complete. All six checks in one bitwuzla run reached only 35 cycles in
-# 12 minutes, and abc pdr decided nothing in 10 minutes. These three checks
-# need invariants over the writer's rank stage, the followed row and the group
-# reads in flight as well, which do not close yet.
+# in_order, complete: a_in_order and a_complete, each alone, bounded at 37
+# cycles, which fits the proof's time in CI. Two events with records need 40
+# cycles (the cover below), and make formal-readout-full runs the same checks
+# to that depth in full_in_order and full_complete. All six checks in one
+# bitwuzla run reached only 35 cycles in 12 minutes, and abc pdr decided
+# nothing in 10 minutes. An unbounded proof of these two needs invariants over
+# the order of the records in the followed row and over the lost and truncated
+# marks of an event as well.
 #
 # cover: the reader harness, started at frame 0xFFF8 with every frame released
 # and every word taken, reaches an event that enters the output buffer with
@@ -97,9 +102,8 @@
 
 [tasks]
 reader gather_frames gather_clusters gather_singles ring rules cover : default
-row_frame in_order complete : default bounded
-full_in_order full_complete full_row_frame : full
-row_frame full_row_frame : keep_row_frame
+in_order complete : default bounded
+full_in_order full_complete : full
 in_order full_in_order : keep_in_order
 complete full_complete : keep_complete
 
@@ -122,7 +126,7 @@ reader: mode prove
 reader: depth 3
 reader: timeout 720
 bounded: mode bmc
-bounded: depth 35
+bounded: depth 37
 bounded: timeout 720
 full: mode bmc
 full: depth 40
@@ -137,7 +141,7 @@ gather_clusters: smtbmc bitwuzla
 gather_singles: smtbmc yices
 ring: smtbmc bitwuzla
 rules: abc pdr
-reader: smtbmc yices
+reader: smtbmc bitwuzla
 bounded: smtbmc bitwuzla
 full: smtbmc bitwuzla
 cover: smtbmc yices
@@ -161,8 +165,7 @@ reader: prep -top tct_readout_check
 bounded: prep -top tct_readout_check
 full: prep -top tct_readout_check
 cover: prep -top tct_readout_check
-reader: chformal -assert -remove c:a_row_frame c:a_in_order c:a_complete
-keep_row_frame: chformal -assert -remove t:$check c:a_row_frame %d
+reader: chformal -assert -remove c:a_in_order c:a_complete
 keep_in_order: chformal -assert -remove t:$check c:a_in_order %d
 keep_complete: chformal -assert -remove t:$check c:a_complete %d
 flatten

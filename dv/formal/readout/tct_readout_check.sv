@@ -617,6 +617,258 @@ module tct_readout_check
       || (current_offset <= WINDOW_LAST && current_offset < scan_offset
       && (!walk_seen || walk_last <= current_offset)));
 
+  // Invariants of the writer, the model ring and the reader's group reads for induction. A frame's
+  // row holds records of that frame only, until the writer passes it, and every group read in
+  // flight is followed by the frame, first word and word count it was read for.
+  logic                                                    ranking;
+  logic                                                    write_busy;
+  frame_t                                                  rank_expected;
+  logic         [       FRAME_WORDS-1:0][ROW_COUNT_W-1:0]  rank_prefix;
+  logic         [       ROW_COUNT_W-1:0]                   rank_total;
+  logic                                                    tracked_written;
+  frame_t                                                  current_distance;
+  logic                                                    current_intact;
+  frame_t       [              2:0]                        group_frame_r;
+  logic         [              2:0][              7:0]       group_base_r;
+  logic         [              2:0][              7:0]       group_end_r;
+  logic         [              7:0]                        current_end;
+  logic         [              2:0]                        group_known_r;
+
+  function automatic logic of_frame(input record_t word, input frame_t frame);
+    return word[63:55] == TYPE_POSITION || word[63:55] == TYPE_POLAR
+        || (word[63:55] == TYPE_CLUSTER && word[29:14] == frame)
+        || (word[63:55] == TYPE_SINGLE && word[15:0] == frame);
+  endfunction
+
+  function automatic logic [ROW_GROUPS-1:0] groups_of(input logic [ROW_COUNT_W-1:0] count);
+    for (int group = 0; group < ROW_GROUPS; group++) begin
+      groups_of[group] = count > ROW_COUNT_W'(group * GROUP_WORDS);
+    end
+  endfunction
+
+  function automatic logic intact_at(input frame_t written, input frame_t frame);
+    frame_t distance;
+    distance = written - frame;
+    return !distance[FRAME_W-1] && distance < FRAME_W'(INDEX_FRAMES);
+  endfunction
+
+  assign ranking = u_writer.rank_valid_r || u_writer.rank_hold_r;
+  assign write_busy = u_writer.write_valid_r;
+  assign rank_expected = next_r - FRAME_W'(WORD_READY_FRAMES + 1)
+      - FRAME_W'($countones(request_valid_r));
+  assign tracked_written = u_writer.row_written_r[watch_frame_r[INDEX_ADDR_W-1:0]];
+
+  always_comb begin
+    logic [ROW_COUNT_W-1:0] count;
+    count = '0;
+    for (int word = 0; word < FRAME_WORDS; word++) begin
+      rank_prefix[word] = count;
+      count = count + ROW_COUNT_W'(u_writer.rank_word_valid_r[word]);
+    end
+    rank_total = count;
+  end
+
+  // Follow the model ring's group reads
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      group_known_r <= '0;
+    end else begin
+      if (group_re) begin
+        group_known_r[0] <= 1'b1;
+        group_frame_r[0] <= u_reader.current_frame_r;
+        group_base_r[0] <= 8'(u_reader.current_word_r);
+        group_end_r[0] <= current_end;
+      end
+      group_known_r[1] <= group_known_r[0];
+      group_frame_r[1] <= group_frame_r[0];
+      group_base_r[1] <= group_base_r[0];
+      group_end_r[1] <= group_end_r[0];
+      if (u_ring.group_read_r[GROUP_READ_LATENCY-2]) begin
+        group_known_r[2] <= group_known_r[1];
+        group_frame_r[2] <= group_frame_r[1];
+        group_base_r[2] <= group_base_r[1];
+        group_end_r[2] <= group_end_r[1];
+      end
+    end
+  end
+
+  // Frames move through the gather, rank and write stages one after another
+  a_hold_frames :
+  assert property (@(posedge i_clk) !started_r || (!(u_writer.rank_valid_r && u_writer.rank_hold_r)
+      && (!u_writer.rank_valid_r || !phase_r) && (!u_writer.rank_hold_r || phase_r)
+      && (!write_busy || !phase_r)
+      && (!ranking || u_writer.rank_frame_r == rank_expected)
+      && (!write_busy || u_writer.index_wdata_r.frame == rank_expected - FRAME_W'(ranking))
+      && (!u_writer.written_valid_r || u_writer.written_frame_r
+      == rank_expected - FRAME_W'(ranking) - FRAME_W'(write_busy))));
+
+  for (genvar stage = 0; stage < GATHER_LATENCY; stage++) begin : g_gather_hold
+    a_hold_gather :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[stage]
+        || (phase_r == (stage % 2 == 0) && request_frame_r[stage] == next_r
+        - FRAME_W'(WORD_READY_FRAMES + 1) - FRAME_W'($countones(request_valid_r & ((1 << stage) - 1)))
+        && (!request_released_r[stage] || requested_released_r)
+        && (!(u_writer.row_written_r != '0 || u_writer.row_we_r
+        || (ranking && u_writer.rank_released_r)) || request_released_r[stage])
+        && (stage == 0 || !request_released_r[stage] || (request_valid_r & ((1 << stage) - 1)
+        & ~request_released_r) == '0)));
+  end
+
+  // Once a row is written, every later frame is released and written
+  a_hold_released :
+  assert property (@(posedge i_clk) !started_r
+      || (((u_writer.row_written_r == '0 && !u_writer.row_we_r) || requested_released_r)
+      && (!ranking || !u_writer.rank_released_r || requested_released_r)
+      && (!ranking || (u_writer.row_written_r == '0 && !u_writer.row_we_r)
+      || u_writer.rank_released_r)
+      && (!write_busy || u_writer.row_written_r == '0 || u_writer.row_we_r)
+      && (u_writer.written_valid_r || u_writer.row_written_r == '0)));
+
+  // Ranks, words and rows of a frame
+  for (genvar word = 0; word < FRAME_WORDS; word++) begin : g_rank_hold
+    a_hold_rank :
+    assert property (@(posedge i_clk) !started_r || !ranking
+        || (u_writer.rank_word_r[word] == place_word(u_writer.rank_frame_r, word)
+        && u_writer.rank_r[word] == rank_prefix[word]));
+  end
+
+  a_hold_rank_count :
+  assert property (@(posedge i_clk) !started_r || !ranking || u_writer.rank_count_r == rank_total);
+
+  for (genvar place = 0; place < ROW_WORDS; place++) begin : g_row_hold
+    a_hold_write_word :
+    assert property (@(posedge i_clk) !started_r || !u_writer.row_we_r
+        || ROW_COUNT_W'(place) >= u_writer.index_wdata_r.count
+        || of_frame(u_writer.row_wdata_r[place], u_writer.index_wdata_r.frame));
+
+    a_hold_row_word :
+    assert property (@(posedge i_clk) !started_r || !tracked_written
+        || ROW_COUNT_W'(place) >= u_ring.index_r.count
+        || of_frame(identity_word(u_ring.row_r[place/GROUP_WORDS][place%GROUP_WORDS]),
+        u_ring.index_r.frame));
+  end
+
+  a_hold_write :
+  assert property (@(posedge i_clk) !started_r || !write_busy
+      || (u_writer.index_wdata_r.count <= ROW_COUNT_W'(ROW_WORDS) && (!u_writer.row_we_r
+      || u_writer.group_we_r == groups_of(u_writer.index_wdata_r.count))));
+
+  a_hold_row :
+  assert property (@(posedge i_clk) !started_r || !tracked_written
+      || (u_ring.index_r.frame[INDEX_ADDR_W-1:0] == watch_frame_r[INDEX_ADDR_W-1:0]
+      && u_ring.index_r.count <= ROW_COUNT_W'(ROW_WORDS) && u_writer.written_valid_r
+      && intact_at(u_writer.written_frame_r, u_ring.index_r.frame)));
+
+  // An index read of the followed row returns the model's entry as it was at the read, and at
+  // most one write of the row lands before the entry is checked
+  function automatic logic snapshot_holds(input index_entry_t entry, input logic later);
+    return u_ring.index_r == entry || (u_ring.index_r.frame == entry.frame + FRAME_W'(INDEX_FRAMES)
+        && u_writer.written_frame_r - u_ring.index_r.frame <= FRAME_W'(later));
+  endfunction
+
+  // A queued span of the followed row that the writer has not passed is the model's entry
+  function automatic logic span_holds(input index_entry_t entry);
+    return entry.frame[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+        || (tracked_written && (u_writer.written_frame_r - entry.frame) < FRAME_W'(EXPIRE_LAG + 3)
+        && (!intact_at(u_writer.written_frame_r, entry.frame) || u_ring.index_r == entry));
+  endfunction
+
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_index_hold
+    index_entry_t index_data;
+    assign index_data = u_ring.index_data_r[stage == 0 ? 0 : 1];
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      a_hold_index :
+      assert property (@(posedge i_clk) !started_r || !u_reader.lookup_valid_r[stage]
+          || (u_ring.index_tracked_r[stage][entry]
+          == (INDEX_ADDR_W'(u_reader.lookup_frame_r[stage] + entry) == watch_frame_r[INDEX_ADDR_W-1:0])
+          && (!u_reader.lookup_written_r[stage][entry]
+          || u_writer.row_written_r[INDEX_ADDR_W'(u_reader.lookup_frame_r[stage] + entry)])
+          && (!u_reader.lookup_written_r[stage][entry] || !u_ring.index_tracked_r[stage][entry]
+          || (stage == 0 ? u_ring.index_r == u_ring.index_data_r[0] : snapshot_holds(index_data, 1'b0)))
+          && (stage != 1 || u_ring.index_data_r[0] == u_ring.index_data_r[1])));
+    end
+  end
+
+  a_hold_second_entry :
+  assert property (@(posedge i_clk) !started_r || !u_reader.second_valid_r
+      || !u_reader.second_written_r || (u_writer.row_written_r[
+      u_reader.second_frame_r[INDEX_ADDR_W-1:0]] && (u_reader.second_frame_r[INDEX_ADDR_W-1:0]
+      != watch_frame_r[INDEX_ADDR_W-1:0] || snapshot_holds(u_reader.second_entry_r, 1'b1))));
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_entry_hold
+    a_hold_span_entry :
+    assert property (@(posedge i_clk) !started_r || span_count <= 4'(slot)
+        || (span_entry[slot].count != '0 && (!reading || u_reader.event_expired_r
+        || span_holds(span_entry[slot]))));
+  end
+
+  assign current_distance = u_writer.written_frame_r - u_reader.current_frame_r;
+  assign current_end = 8'(u_reader.current_word_r) + 8'(u_reader.current_left_r);
+  assign current_intact = intact_at(u_writer.written_frame_r, u_reader.current_frame_r);
+
+  a_hold_current_entry :
+  assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
+      || ((u_reader.group_loaded_r == (u_reader.current_word_r[GROUP_OFFSET_W-1:0] != '0))
+      && u_reader.current_left_r != '0 && (u_reader.event_expired_r
+      || u_reader.current_frame_r[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+      || (tracked_written && current_distance < FRAME_W'(EXPIRE_LAG + 3) && (!current_intact
+      || (u_ring.index_r.frame == u_reader.current_frame_r
+      && 8'(u_ring.index_r.count) == current_end))))));
+
+  // Group reads in flight hold records of the frame they were read for
+  for (genvar stage = 0; stage < 3; stage++) begin : g_group_hold
+    for (genvar word = 0; word < GROUP_WORDS; word++) begin : g_word
+      record_t data;
+      assign data = identity_word(stage == 2 ? u_ring.group_out_r[word]
+          : u_ring.group_data_r[stage][word]);
+      a_hold_group_word :
+      assert property (@(posedge i_clk) !started_r || !group_known_r[stage]
+          || group_frame_r[stage][INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+          || group_base_r[stage] + 8'(word) >= group_end_r[stage]
+          || of_frame(data, group_frame_r[stage]));
+    end
+  end
+
+  a_hold_group_tracked :
+  assert property (@(posedge i_clk) !started_r || !group_known_r[2]
+      || u_ring.group_out_tracked_r
+      == (group_frame_r[2][INDEX_ADDR_W-1:0] == watch_frame_r[INDEX_ADDR_W-1:0]));
+
+  for (genvar read = 0; read < GROUP_READ_LATENCY - 1; read++) begin : g_read_hold
+    a_hold_read :
+    assert property (@(posedge i_clk) !started_r || !u_ring.group_read_r[read]
+        || (phase_r == (read % 2 == 1) && group_known_r[read == 0 ? 0 : 1]
+        && u_ring.group_tracked_r[read] == (group_frame_r[read == 0 ? 0 : 1][INDEX_ADDR_W-1:0]
+        == watch_frame_r[INDEX_ADDR_W-1:0])));
+  end
+
+  // Each item takes the youngest group read no later than itself, and the reader's next word the
+  // youngest of all
+  function automatic int group_source(input int stage);
+    for (int read = stage; read < GROUP_READ_LATENCY - 1; read++) begin
+      if (u_ring.group_read_r[read]) begin
+        return read == 0 ? 0 : 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_item_hold
+    a_hold_item :
+    assert property (@(posedge i_clk) !started_r || !u_reader.stage_valid_r[stage]
+        || stage_kind[stage] != WORD_RECORD || (group_known_r[group_source(stage)]
+        && group_frame_r[group_source(stage)] == item_frame_r[stage]
+        && group_base_r[group_source(stage)] + 8'(u_reader.stage_offset_r[stage])
+        < group_end_r[group_source(stage)]));
+  end
+
+  a_hold_loaded :
+  assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
+      || !u_reader.group_loaded_r || (group_known_r[group_source(0)]
+      && group_frame_r[group_source(0)] == u_reader.current_frame_r
+      && group_base_r[group_source(0)] == 8'({u_reader.current_word_r[WORD_INDEX_W-1:GROUP_OFFSET_W],
+      GROUP_OFFSET_W'(0)}) && group_end_r[group_source(0)] == current_end));
+
 `endif
 
   // An event leaves with records, two events leave one after the other, and the followed

@@ -83,7 +83,8 @@
 # in_order, complete: a_in_order and a_complete, each alone, bounded at 37
 # cycles, which fits the proof's time in CI. Two events with records need 40
 # cycles (the cover below), and make formal-readout-full runs the same checks
-# to that depth in full_in_order and full_complete. All six checks in one
+# to that depth in full_in_order and full_complete, outside CI, where both
+# pass in about 15 minutes at two jobs. All six checks in one
 # bitwuzla run reached only 35 cycles in 12 minutes, and abc pdr decided
 # nothing in 10 minutes. An unbounded proof of these two needs invariants over
 # the order of the records in the followed row and over the lost and truncated

@@ -30,21 +30,12 @@ module tct_readout_check
     input index_entry_t [            1:0] i_free_index_entry
 );
 
-  localparam int SHADOW_DEPTH = 8;
-  localparam int SHADOW_COUNT_W = $clog2(SHADOW_DEPTH + 1);
-
   typedef enum logic [1:0] {
     WORD_HEADER,
     WORD_RECORD,
     WORD_MASK,
     WORD_TRAILER
   } word_kind_e;
-
-  typedef struct packed {
-    word_kind_e kind;
-    logic       tracked;
-    frame_t     frame;
-  } shadow_t;
 
   logic                                                    started_r = 1'b0;
   logic                                                    phase_r;
@@ -108,7 +99,10 @@ module tct_readout_check
   logic         [                   2:0]                   watch_slot_r;
   logic                                                    watch_fed_r;
   logic                                                    watch_delivered;
-  logic                                                    beat;
+  logic                                                    push;
+  word_kind_e                                              push_kind;
+  record_t                                                 push_word;
+  frame_t                                                  push_frame;
   logic         [                   8:0]                   word_type;
   logic                                                    is_header;
   logic                                                    is_record;
@@ -131,11 +125,6 @@ module tct_readout_check
   logic                                                    watch_in_window;
   frame_t                                                  key_step;
   frame_t       [GROUP_READ_LATENCY-1:0]                   item_frame_r;
-  logic                                                    shadow_push;
-  shadow_t                                                 shadow_in;
-  shadow_t      [      SHADOW_DEPTH-1:0]                   shadow_r;
-  logic         [    SHADOW_COUNT_W-1:0]                   shadow_count_r;
-  shadow_t                                                 shadow_out;
   logic                                                    is_tracked;
   frame_t                                                  read_offset;
   frame_t                                                  last_read_offset_r;
@@ -361,51 +350,28 @@ module tct_readout_check
     end
   end
 
-  // Follow each word through the reader's output buffer with its kind, whether it came from the
-  // followed row, and the frame whose row the reader read for it
+  // Check the words as they enter the reader's output buffer, with the frame whose row the reader
+  // read for each. The FIFO proof carries them through the buffer in order.
   always_ff @(posedge i_clk) begin
     item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], u_reader.current_frame_r};
   end
 
-  assign shadow_push = u_reader.out_valid;
-  assign shadow_in.kind = word_kind_e'(2'(u_reader.out_kind));
-  assign shadow_in.tracked = group_tracked;
-  assign shadow_in.frame = item_frame_r[GROUP_READ_LATENCY-1];
-  assign shadow_out = shadow_r[0];
+  assign push = u_reader.out_valid;
+  assign push_kind = word_kind_e'(2'(u_reader.out_kind));
+  assign push_word = u_reader.out_word;
+  assign push_frame = item_frame_r[GROUP_READ_LATENCY-1];
 
-  always_ff @(posedge i_clk) begin
-    if (!started_r) begin
-      shadow_count_r <= '0;
-    end else begin
-      shadow_count_r <= shadow_count_r + SHADOW_COUNT_W'(shadow_push) - SHADOW_COUNT_W'(beat);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < SHADOW_DEPTH; slot++) begin
-      if (shadow_push && SHADOW_COUNT_W'(slot) == shadow_count_r - SHADOW_COUNT_W'(beat)) begin
-        shadow_r[slot] <= shadow_in;
-      end else if (beat && slot + 1 < SHADOW_DEPTH) begin
-        shadow_r[slot] <= shadow_r[slot+1];
-      end
-    end
-  end
-
-  // The shadow holds a word for every word of the output buffer, and no word is offered to a full
-  // buffer
-  `RULE_CHECK(
-      a_shadow_count,
-      !started_r || (shadow_count_r == u_reader.out_count && (!shadow_push || u_reader.out_push_ready)))
+  // No word is offered to a full buffer
+  `RULE_CHECK(a_out_room, !started_r || !push || u_reader.out_push_ready)
 
   // Take the event apart
-  assign beat = axis_tvalid && i_axis_tready;
-  assign word_type = axis_tdata[63:55];
-  assign is_header = beat && shadow_out.kind == WORD_HEADER;
-  assign is_trailer = beat && shadow_out.kind == WORD_TRAILER;
-  assign is_tracked = beat && shadow_out.kind == WORD_RECORD && shadow_out.tracked;
+  assign word_type = push_word[63:55];
+  assign is_header = push && push_kind == WORD_HEADER;
+  assign is_trailer = push && push_kind == WORD_TRAILER;
+  assign is_tracked = push && push_kind == WORD_RECORD && group_tracked;
   assign is_record = is_tracked && (word_type == TYPE_CLUSTER || word_type == TYPE_SINGLE);
-  assign record_frame = (word_type == TYPE_CLUSTER) ? axis_tdata[29:14] : axis_tdata[15:0];
-  assign record_key = record_order(axis_tdata);
+  assign record_frame = (word_type == TYPE_CLUSTER) ? push_word[29:14] : push_word[15:0];
+  assign record_key = record_order(push_word);
 
   // Compare identity bits only, which are all that the ring task proves of a ring word
   assign watch_word = watch_slot_r[2] ? make_single(
@@ -413,10 +379,10 @@ module tct_readout_check
   ) : make_cluster(
       watch_frame_r, watch_top_r, watch_slot_r[1:0]
   );
-  assign is_watch = is_record && identity_bits(axis_tdata) == identity_bits(watch_word);
+  assign is_watch = is_record && identity_bits(push_word) == identity_bits(watch_word);
 
   assign window_first = event_frame_r - FRAME_W'(before_r);
-  assign read_offset = shadow_out.frame - window_first;
+  assign read_offset = push_frame - window_first;
   assign in_window = read_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
   assign watch_offset = watch_frame_r - window_first;
   assign watch_in_window = watch_offset <= FRAME_W'(before_r) + FRAME_W'(after_r);
@@ -431,9 +397,9 @@ module tct_readout_check
       events_r <= '0;
     end else if (is_header) begin
       in_event_r <= 1'b1;
-      event_frame_r <= axis_tdata[31:16];
-      before_r <= axis_tdata[8+:WINDOW_W];
-      after_r <= axis_tdata[0+:WINDOW_W];
+      event_frame_r <= push_word[31:16];
+      before_r <= push_word[8+:WINDOW_W];
+      after_r <= push_word[0+:WINDOW_W];
       keyed_r <= 1'b0;
       read_seen_r <= 1'b0;
       watch_count_r <= '0;
@@ -442,7 +408,7 @@ module tct_readout_check
       if (events_r != 2'd3) begin
         events_r <= events_r + 2'd1;
       end
-    end else if (beat && shadow_out.kind == WORD_RECORD) begin
+    end else if (push && push_kind == WORD_RECORD) begin
       read_seen_r <= 1'b1;
       last_read_offset_r <= read_offset;
       if (is_record) begin
@@ -458,25 +424,25 @@ module tct_readout_check
 `ifdef TCT_PROOF_ORDER
   // Headers, masks and trailers are where the reader put them
   a_word_kind :
-  assert property (@(posedge i_clk) !started_r || !beat
-      || (shadow_out.kind == WORD_HEADER && word_type == TYPE_HEADER)
-      || (shadow_out.kind == WORD_MASK && word_type == TYPE_MASK)
-      || (shadow_out.kind == WORD_TRAILER && word_type == TYPE_TRAILER)
-      || shadow_out.kind == WORD_RECORD);
+  assert property (@(posedge i_clk) !started_r || !push
+      || (push_kind == WORD_HEADER && word_type == TYPE_HEADER)
+      || (push_kind == WORD_MASK && word_type == TYPE_MASK)
+      || (push_kind == WORD_TRAILER && word_type == TYPE_TRAILER)
+      || push_kind == WORD_RECORD);
 
   // Every ring word is read from a frame of the event's window, frames in order
   a_in_window :
-  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+  assert property (@(posedge i_clk) !started_r || !push || push_kind != WORD_RECORD
       || (in_event_r && in_window));
 
   a_frame_order :
-  assert property (@(posedge i_clk) !started_r || !beat || shadow_out.kind != WORD_RECORD
+  assert property (@(posedge i_clk) !started_r || !push || push_kind != WORD_RECORD
       || !read_seen_r || read_offset >= last_read_offset_r);
 
   // A word of the followed row is a record of the frame that was read
   a_row_frame :
   assert property (@(posedge i_clk) !started_r || !is_tracked || (word_type == TYPE_POSITION)
-      || (word_type == TYPE_POLAR) || (is_record && record_frame == shadow_out.frame));
+      || (word_type == TYPE_POLAR) || (is_record && record_frame == push_frame));
 
   // Records of the followed row leave in ring order, so none twice
   a_in_order :
@@ -486,8 +452,422 @@ module tct_readout_check
 
   // A complete event holds the followed record exactly once when it lies in the window
   a_complete :
-  assert property (@(posedge i_clk) !started_r || !is_trailer || axis_tdata[54] || axis_tdata[53]
-      || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+  assert property (@(posedge i_clk) !started_r || !is_trailer || push_word[TRAILER_TRUNC_BIT]
+      || push_word[TRAILER_LOST_BIT] || !watch_fed_r || !watch_in_window || watch_count_r == 2'd1);
+
+  // Invariants of the reader for induction. The items in the reader's pipeline are walked from the
+  // oldest, from the harness's event state, as the harness will take them, and the frames still
+  // to be read are ordered behind the last record walked.
+  localparam int STAGES = GROUP_READ_LATENCY;
+  localparam int SPAN_DEPTH = 12;
+  localparam int OUT_DEPTH = 8;
+  localparam frame_t WINDOW_LAST = FRAME_W'(RESET_BEFORE + RESET_AFTER);
+  localparam frame_t SCAN_END = FRAME_W'(RESET_BEFORE + RESET_AFTER + 1);
+  localparam logic [1:0] READER_IDLE = 2'd0;
+  localparam logic [1:0] READER_BODY = 2'd1;
+
+  word_kind_e   [STAGES-1:0] stage_kind;
+  record_t      [STAGES-1:0] stage_word;
+  logic                      walk_ok;
+  logic                      walk_in_event;
+  frame_t                    walk_frame;
+  logic                      walk_seen;
+  frame_t                    walk_last;
+  frame_t                    walk_offset;
+  logic         [       1:0] reader_state;
+  logic                      reading;
+  frame_t                    reader_first;
+  frame_t                    scan_offset;
+  frame_t                    current_offset;
+  frame_t                    second_offset;
+  frame_t       [INDEX_READ_LATENCY-1:0] lookup_offset;
+  frame_t       [INDEX_READ_LATENCY-1:0] lookup_end;
+  logic         [       3:0] span_count;
+  frame_t       [SPAN_DEPTH-1:0] span_offset;
+  index_entry_t [SPAN_DEPTH-1:0] span_entry;
+  frame_t                    span_newest;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    assign stage_kind[stage] = word_kind_e'(2'(u_reader.stage_kind_r[stage]));
+    assign stage_word[stage] = u_reader.stage_word_r[stage];
+  end
+
+  // Walk the pipeline from its oldest item
+  always_comb begin
+    walk_ok = 1'b1;
+    walk_in_event = in_event_r;
+    walk_frame = event_frame_r;
+    walk_seen = read_seen_r;
+    walk_last = last_read_offset_r;
+    walk_offset = '0;
+    for (int stage = STAGES - 1; stage >= 0; stage--) begin
+      if (u_reader.stage_valid_r[stage]) begin
+        unique case (stage_kind[stage])
+          WORD_HEADER: begin
+            if (walk_in_event || stage_word[stage][63:55] != TYPE_HEADER
+                || stage_word[stage][15:8] != 8'(RESET_BEFORE)
+                || stage_word[stage][7:0] != 8'(RESET_AFTER)) begin
+              walk_ok = 1'b0;
+            end
+            walk_in_event = 1'b1;
+            walk_frame = stage_word[stage][31:16];
+            walk_seen = 1'b0;
+          end
+          WORD_TRAILER: begin
+            if (!walk_in_event || stage_word[stage][63:55] != TYPE_TRAILER) begin
+              walk_ok = 1'b0;
+            end
+            walk_in_event = 1'b0;
+          end
+          WORD_RECORD: begin
+            walk_offset = item_frame_r[stage] - (walk_frame - FRAME_W'(RESET_BEFORE));
+            if (!walk_in_event || walk_offset > WINDOW_LAST
+                || (walk_seen && walk_offset < walk_last)) begin
+              walk_ok = 1'b0;
+            end
+            walk_seen = 1'b1;
+            walk_last = walk_offset;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Offsets of the frames still to be read, in the reader's window
+  assign reader_state = 2'(u_reader.state_r);
+  assign reading = reader_state == READER_BODY;
+  assign reader_first = u_reader.event_frame_r - FRAME_W'(u_reader.event_before_r);
+  assign scan_offset = u_reader.scan_frame_r - reader_first;
+  assign current_offset = u_reader.current_frame_r - reader_first;
+  assign second_offset = u_reader.second_frame_r - reader_first;
+  assign span_count = u_reader.u_span_fifo.u_ideal.count_r;
+
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_lookup
+    assign lookup_offset[stage] = u_reader.lookup_frame_r[stage] - reader_first;
+    assign lookup_end[stage] = lookup_offset[stage]
+        + (u_reader.lookup_pair_r[stage] ? FRAME_W'(2) : FRAME_W'(1));
+  end
+
+  assign span_newest = span_offset[span_count-4'd1];
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span
+    assign span_entry[slot] = u_reader.u_span_fifo.u_ideal.entry_r[slot];
+    assign span_offset[slot] = span_entry[slot].frame - reader_first;
+  end
+
+  a_hold_walk :
+  assert property (@(posedge i_clk) !started_r || (walk_ok
+      && walk_in_event == (reader_state != READER_IDLE)
+      && (reader_state == READER_IDLE || walk_frame == u_reader.event_frame_r)));
+
+  a_hold_windows :
+  assert property (@(posedge i_clk) !started_r
+      || ((!in_event_r || (before_r == WINDOW_W'(RESET_BEFORE) && after_r == WINDOW_W'(RESET_AFTER)))
+      && (reader_state == READER_IDLE || (u_reader.event_before_r == WINDOW_W'(RESET_BEFORE)
+      && u_reader.event_after_r == WINDOW_W'(RESET_AFTER)))));
+
+  a_hold_counts :
+  assert property (@(posedge i_clk) !started_r || (span_count <= 4'(SPAN_DEPTH)
+      && u_reader.u_out_fifo.u_ideal.count_r <= 4'(OUT_DEPTH)));
+
+  a_hold_idle :
+  assert property (@(posedge i_clk) !started_r || reading || (u_reader.scan_left_r == '0
+      && u_reader.lookup_valid_r == '0 && !u_reader.second_valid_r && span_count == '0
+      && !u_reader.current_valid_r));
+
+  a_hold_scan :
+  assert property (@(posedge i_clk) !started_r || !reading || (scan_offset <= SCAN_END + 1
+      && (u_reader.scan_left_r == '0 || (scan_offset + FRAME_W'(u_reader.scan_left_r) == SCAN_END
+      && !scan_offset[0])) && (!walk_seen || walk_last < scan_offset)));
+
+  // Lookups, then the second frame of a read, then queued spans, then the span being read, and
+  // behind them the last record walked
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_lookup_hold
+    a_hold_lookup :
+    assert property (@(posedge i_clk) !started_r || !reading || !u_reader.lookup_valid_r[stage]
+        || (lookup_offset[stage] <= WINDOW_LAST && lookup_end[stage] <= SCAN_END
+        && lookup_end[stage] <= scan_offset
+        && (stage == 0 || !u_reader.lookup_valid_r[stage > 0 ? stage - 1 : 0]
+        || lookup_end[stage] <= lookup_offset[stage > 0 ? stage - 1 : 0])
+        && (!u_reader.second_valid_r || second_offset < lookup_offset[stage])
+        && (!u_reader.current_valid_r || current_offset < lookup_offset[stage])
+        && (span_count == '0 || span_newest < lookup_offset[stage])
+        && (!walk_seen || walk_last <= lookup_offset[stage])));
+  end
+
+  a_hold_second :
+  assert property (@(posedge i_clk) !started_r || !reading || !u_reader.second_valid_r
+      || (second_offset <= WINDOW_LAST && second_offset < scan_offset
+      && (!u_reader.current_valid_r || current_offset < second_offset)
+      && (!walk_seen || walk_last <= second_offset)));
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_hold
+    a_hold_span :
+    assert property (@(posedge i_clk) !started_r || !reading || span_count <= 4'(slot)
+        || (span_offset[slot] <= WINDOW_LAST && span_offset[slot] < scan_offset
+        && (slot == 0 || span_offset[slot > 0 ? slot - 1 : 0] < span_offset[slot])
+        && (!u_reader.second_valid_r || span_offset[slot] < second_offset)
+        && (!u_reader.current_valid_r || current_offset < span_offset[slot])
+        && (!walk_seen || walk_last <= span_offset[slot])));
+  end
+
+  a_hold_current :
+  assert property (@(posedge i_clk) !started_r || !reading || !u_reader.current_valid_r
+      || (current_offset <= WINDOW_LAST && current_offset < scan_offset
+      && (!walk_seen || walk_last <= current_offset)));
+
+  // Invariants of the writer, the model ring and the reader's group reads for induction. A frame's
+  // row holds records of that frame only, until the writer passes it, and every group read in
+  // flight is followed by the frame, first word and word count it was read for.
+  logic                                                    ranking;
+  logic                                                    write_busy;
+  frame_t                                                  rank_expected;
+  logic         [       FRAME_WORDS-1:0][ROW_COUNT_W-1:0]  rank_prefix;
+  logic         [       ROW_COUNT_W-1:0]                   rank_total;
+  logic                                                    tracked_written;
+  frame_t                                                  current_distance;
+  logic                                                    current_intact;
+  frame_t       [              2:0]                        group_frame_r;
+  logic         [              2:0][              7:0]       group_base_r;
+  logic         [              2:0][              7:0]       group_end_r;
+  logic         [              7:0]                        current_end;
+  logic         [              2:0]                        group_known_r;
+
+  function automatic logic of_frame(input record_t word, input frame_t frame);
+    return word[63:55] == TYPE_POSITION || word[63:55] == TYPE_POLAR
+        || (word[63:55] == TYPE_CLUSTER && word[29:14] == frame)
+        || (word[63:55] == TYPE_SINGLE && word[15:0] == frame);
+  endfunction
+
+  function automatic logic [ROW_GROUPS-1:0] groups_of(input logic [ROW_COUNT_W-1:0] count);
+    for (int group = 0; group < ROW_GROUPS; group++) begin
+      groups_of[group] = count > ROW_COUNT_W'(group * GROUP_WORDS);
+    end
+  endfunction
+
+  function automatic logic intact_at(input frame_t written, input frame_t frame);
+    frame_t distance;
+    distance = written - frame;
+    return !distance[FRAME_W-1] && distance < FRAME_W'(INDEX_FRAMES);
+  endfunction
+
+  assign ranking = u_writer.rank_valid_r || u_writer.rank_hold_r;
+  assign write_busy = u_writer.write_valid_r;
+  assign rank_expected = next_r - FRAME_W'(WORD_READY_FRAMES + 1)
+      - FRAME_W'($countones(request_valid_r));
+  assign tracked_written = u_writer.row_written_r[watch_frame_r[INDEX_ADDR_W-1:0]];
+
+  always_comb begin
+    logic [ROW_COUNT_W-1:0] count;
+    count = '0;
+    for (int word = 0; word < FRAME_WORDS; word++) begin
+      rank_prefix[word] = count;
+      count = count + ROW_COUNT_W'(u_writer.rank_word_valid_r[word]);
+    end
+    rank_total = count;
+  end
+
+  // Follow the model ring's group reads
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      group_known_r <= '0;
+    end else begin
+      if (group_re) begin
+        group_known_r[0] <= 1'b1;
+        group_frame_r[0] <= u_reader.current_frame_r;
+        group_base_r[0] <= 8'(u_reader.current_word_r);
+        group_end_r[0] <= current_end;
+      end
+      group_known_r[1] <= group_known_r[0];
+      group_frame_r[1] <= group_frame_r[0];
+      group_base_r[1] <= group_base_r[0];
+      group_end_r[1] <= group_end_r[0];
+      if (u_ring.group_read_r[GROUP_READ_LATENCY-2]) begin
+        group_known_r[2] <= group_known_r[1];
+        group_frame_r[2] <= group_frame_r[1];
+        group_base_r[2] <= group_base_r[1];
+        group_end_r[2] <= group_end_r[1];
+      end
+    end
+  end
+
+  // Frames move through the gather, rank and write stages one after another
+  a_hold_frames :
+  assert property (@(posedge i_clk) !started_r || (!(u_writer.rank_valid_r && u_writer.rank_hold_r)
+      && (!u_writer.rank_valid_r || !phase_r) && (!u_writer.rank_hold_r || phase_r)
+      && (!write_busy || !phase_r)
+      && (!ranking || u_writer.rank_frame_r == rank_expected)
+      && (!write_busy || u_writer.index_wdata_r.frame == rank_expected - FRAME_W'(ranking))
+      && (!u_writer.written_valid_r || u_writer.written_frame_r
+      == rank_expected - FRAME_W'(ranking) - FRAME_W'(write_busy))));
+
+  for (genvar stage = 0; stage < GATHER_LATENCY; stage++) begin : g_gather_hold
+    a_hold_gather :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[stage]
+        || (phase_r == (stage % 2 == 0) && request_frame_r[stage] == next_r
+        - FRAME_W'(WORD_READY_FRAMES + 1) - FRAME_W'($countones(request_valid_r & ((1 << stage) - 1)))
+        && (!request_released_r[stage] || requested_released_r)
+        && (!(u_writer.row_written_r != '0 || u_writer.row_we_r
+        || (ranking && u_writer.rank_released_r)) || request_released_r[stage])
+        && (stage == 0 || !request_released_r[stage] || (request_valid_r & ((1 << stage) - 1)
+        & ~request_released_r) == '0)));
+  end
+
+  // Once a row is written, every later frame is released and written
+  a_hold_released :
+  assert property (@(posedge i_clk) !started_r
+      || (((u_writer.row_written_r == '0 && !u_writer.row_we_r) || requested_released_r)
+      && (!ranking || !u_writer.rank_released_r || requested_released_r)
+      && (!ranking || (u_writer.row_written_r == '0 && !u_writer.row_we_r)
+      || u_writer.rank_released_r)
+      && (!write_busy || u_writer.row_written_r == '0 || u_writer.row_we_r)
+      && (u_writer.written_valid_r || u_writer.row_written_r == '0)));
+
+  // Ranks, words and rows of a frame
+  for (genvar word = 0; word < FRAME_WORDS; word++) begin : g_rank_hold
+    a_hold_rank :
+    assert property (@(posedge i_clk) !started_r || !ranking
+        || (u_writer.rank_word_r[word] == place_word(u_writer.rank_frame_r, word)
+        && u_writer.rank_r[word] == rank_prefix[word]));
+  end
+
+  a_hold_rank_count :
+  assert property (@(posedge i_clk) !started_r || !ranking || u_writer.rank_count_r == rank_total);
+
+  for (genvar place = 0; place < ROW_WORDS; place++) begin : g_row_hold
+    a_hold_write_word :
+    assert property (@(posedge i_clk) !started_r || !u_writer.row_we_r
+        || ROW_COUNT_W'(place) >= u_writer.index_wdata_r.count
+        || of_frame(u_writer.row_wdata_r[place], u_writer.index_wdata_r.frame));
+
+    a_hold_row_word :
+    assert property (@(posedge i_clk) !started_r || !tracked_written
+        || ROW_COUNT_W'(place) >= u_ring.index_r.count
+        || of_frame(identity_word(u_ring.row_r[place/GROUP_WORDS][place%GROUP_WORDS]),
+        u_ring.index_r.frame));
+  end
+
+  a_hold_write :
+  assert property (@(posedge i_clk) !started_r || !write_busy
+      || (u_writer.index_wdata_r.count <= ROW_COUNT_W'(ROW_WORDS) && (!u_writer.row_we_r
+      || u_writer.group_we_r == groups_of(u_writer.index_wdata_r.count))));
+
+  a_hold_row :
+  assert property (@(posedge i_clk) !started_r || !tracked_written
+      || (u_ring.index_r.frame[INDEX_ADDR_W-1:0] == watch_frame_r[INDEX_ADDR_W-1:0]
+      && u_ring.index_r.count <= ROW_COUNT_W'(ROW_WORDS) && u_writer.written_valid_r
+      && intact_at(u_writer.written_frame_r, u_ring.index_r.frame)));
+
+  // An index read of the followed row returns the model's entry as it was at the read, and at
+  // most one write of the row lands before the entry is checked
+  function automatic logic snapshot_holds(input index_entry_t entry, input logic later);
+    return u_ring.index_r == entry || (u_ring.index_r.frame == entry.frame + FRAME_W'(INDEX_FRAMES)
+        && u_writer.written_frame_r - u_ring.index_r.frame <= FRAME_W'(later));
+  endfunction
+
+  // A queued span of the followed row that the writer has not passed is the model's entry
+  function automatic logic span_holds(input index_entry_t entry);
+    return entry.frame[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+        || (tracked_written && (u_writer.written_frame_r - entry.frame) < FRAME_W'(EXPIRE_LAG + 3)
+        && (!intact_at(u_writer.written_frame_r, entry.frame) || u_ring.index_r == entry));
+  endfunction
+
+  for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_index_hold
+    index_entry_t index_data;
+    assign index_data = u_ring.index_data_r[stage == 0 ? 0 : 1];
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      a_hold_index :
+      assert property (@(posedge i_clk) !started_r || !u_reader.lookup_valid_r[stage]
+          || (u_ring.index_tracked_r[stage][entry]
+          == (INDEX_ADDR_W'(u_reader.lookup_frame_r[stage] + entry) == watch_frame_r[INDEX_ADDR_W-1:0])
+          && (!u_reader.lookup_written_r[stage][entry]
+          || u_writer.row_written_r[INDEX_ADDR_W'(u_reader.lookup_frame_r[stage] + entry)])
+          && (!u_reader.lookup_written_r[stage][entry] || !u_ring.index_tracked_r[stage][entry]
+          || (stage == 0 ? u_ring.index_r == u_ring.index_data_r[0] : snapshot_holds(index_data, 1'b0)))
+          && (stage != 1 || u_ring.index_data_r[0] == u_ring.index_data_r[1])));
+    end
+  end
+
+  a_hold_second_entry :
+  assert property (@(posedge i_clk) !started_r || !u_reader.second_valid_r
+      || !u_reader.second_written_r || (u_writer.row_written_r[
+      u_reader.second_frame_r[INDEX_ADDR_W-1:0]] && (u_reader.second_frame_r[INDEX_ADDR_W-1:0]
+      != watch_frame_r[INDEX_ADDR_W-1:0] || snapshot_holds(u_reader.second_entry_r, 1'b1))));
+
+  for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_entry_hold
+    a_hold_span_entry :
+    assert property (@(posedge i_clk) !started_r || span_count <= 4'(slot)
+        || (span_entry[slot].count != '0 && (!reading || u_reader.event_expired_r
+        || span_holds(span_entry[slot]))));
+  end
+
+  assign current_distance = u_writer.written_frame_r - u_reader.current_frame_r;
+  assign current_end = 8'(u_reader.current_word_r) + 8'(u_reader.current_left_r);
+  assign current_intact = intact_at(u_writer.written_frame_r, u_reader.current_frame_r);
+
+  a_hold_current_entry :
+  assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
+      || ((u_reader.group_loaded_r == (u_reader.current_word_r[GROUP_OFFSET_W-1:0] != '0))
+      && u_reader.current_left_r != '0 && (u_reader.event_expired_r
+      || u_reader.current_frame_r[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+      || (tracked_written && current_distance < FRAME_W'(EXPIRE_LAG + 3) && (!current_intact
+      || (u_ring.index_r.frame == u_reader.current_frame_r
+      && 8'(u_ring.index_r.count) == current_end))))));
+
+  // Group reads in flight hold records of the frame they were read for
+  for (genvar stage = 0; stage < 3; stage++) begin : g_group_hold
+    for (genvar word = 0; word < GROUP_WORDS; word++) begin : g_word
+      record_t data;
+      assign data = identity_word(stage == 2 ? u_ring.group_out_r[word]
+          : u_ring.group_data_r[stage][word]);
+      a_hold_group_word :
+      assert property (@(posedge i_clk) !started_r || !group_known_r[stage]
+          || group_frame_r[stage][INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+          || group_base_r[stage] + 8'(word) >= group_end_r[stage]
+          || of_frame(data, group_frame_r[stage]));
+    end
+  end
+
+  a_hold_group_tracked :
+  assert property (@(posedge i_clk) !started_r || !group_known_r[2]
+      || u_ring.group_out_tracked_r
+      == (group_frame_r[2][INDEX_ADDR_W-1:0] == watch_frame_r[INDEX_ADDR_W-1:0]));
+
+  for (genvar read = 0; read < GROUP_READ_LATENCY - 1; read++) begin : g_read_hold
+    a_hold_read :
+    assert property (@(posedge i_clk) !started_r || !u_ring.group_read_r[read]
+        || (phase_r == (read % 2 == 1) && group_known_r[read == 0 ? 0 : 1]
+        && u_ring.group_tracked_r[read] == (group_frame_r[read == 0 ? 0 : 1][INDEX_ADDR_W-1:0]
+        == watch_frame_r[INDEX_ADDR_W-1:0])));
+  end
+
+  // Each item takes the youngest group read no later than itself, and the reader's next word the
+  // youngest of all
+  function automatic int group_source(input int stage);
+    for (int read = stage; read < GROUP_READ_LATENCY - 1; read++) begin
+      if (u_ring.group_read_r[read]) begin
+        return read == 0 ? 0 : 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_item_hold
+    a_hold_item :
+    assert property (@(posedge i_clk) !started_r || !u_reader.stage_valid_r[stage]
+        || stage_kind[stage] != WORD_RECORD || (group_known_r[group_source(stage)]
+        && group_frame_r[group_source(stage)] == item_frame_r[stage]
+        && group_base_r[group_source(stage)] + 8'(u_reader.stage_offset_r[stage])
+        < group_end_r[group_source(stage)]));
+  end
+
+  a_hold_loaded :
+  assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
+      || !u_reader.group_loaded_r || (group_known_r[group_source(0)]
+      && group_frame_r[group_source(0)] == u_reader.current_frame_r
+      && group_base_r[group_source(0)] == 8'({u_reader.current_word_r[WORD_INDEX_W-1:GROUP_OFFSET_W],
+      GROUP_OFFSET_W'(0)}) && group_end_r[group_source(0)] == current_end));
 
 `endif
 
@@ -500,8 +880,8 @@ module tct_readout_check
   cover property (@(posedge i_clk) started_r && is_trailer && keyed_r && events_r == 2'd1);
 
   c_watch_sent :
-  cover property (@(posedge i_clk) started_r && is_trailer && !axis_tdata[54] && !axis_tdata[53]
-      && watch_count_r == 2'd1);
+  cover property (@(posedge i_clk) started_r && is_trailer && !push_word[TRAILER_TRUNC_BIT]
+      && !push_word[TRAILER_LOST_BIT] && watch_count_r == 2'd1);
 
 endmodule
 

@@ -12,10 +12,11 @@ Rows 20 to 28 come from a review of the same kind of the change to the reset
 distribution, the position records and the pair arithmetic. Rows 29 to 33 come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL. Rows 34 to 38 come from no review. Row 34 was listed
+specification, and no RTL. Rows 34 to 39 come from no review. Row 34 was listed
 among the known issues of the README until it was specified, rows 35 and 36
 were found while the model of the busy rule was written, row 37 comes from the
-layout of the readout unit and row 38 from a top-level test of the busy rule.
+layout of the readout unit, row 38 from a top-level test of the busy rule and
+row 39 from the references that the equivalence proofs read.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -418,3 +419,19 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        frame that the release of the same cycle skips. An assertion in
        ``tct_readout`` checks that no commit switches the readout twice.
      - ``test-top-busy_window_20``, ``test-top-realign_lower``
+   * - 39
+     - The equivalence reference of ten layouts holds an open value. A
+       switch flag set by ``if (!pending) ... else if (switch) ...`` in a
+       clocked block becomes a multiplexer with an x default, and the pair
+       judge selects a candidate by a 5-bit index into 20-entry vectors. The
+       RAM wrappers' flop arrays are indexed by an unreset address register,
+       which past the last entry of an array of other than a power-of-two
+       depth reads an x. The proofs then let those values take any value.
+     - Low
+     - Every such flag takes its next value in a plain ``else`` branch, the
+       reader's scan frame takes a next-state value with a default, the pair
+       candidate is selected by compare over its entries, and the flop arrays
+       decode their addresses over their entries, so an address past the end
+       reads zero and writes nothing. No reference holds an open value, and
+       every proof runs without free values in the source.
+     - ``make pnr`` (all 16 equivalence proofs), ``test-ram``, ``test-pair``

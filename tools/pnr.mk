@@ -100,18 +100,19 @@ $(addprefix pnr-eqcheck-,$(call pnr_names)): pnr-eqcheck-%:
 	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { cat $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq/in/stages
-	@golden_x=free; \
-	if grep -Eq '^(x|undriven|full_case|parallel_case)\b' $(PNR_DIR)/$*/eq/in/findings.txt; then \
-	  golden_x=dont_care; echo "pnr $*: the reference leaves values open, so its x may take any value"; \
-	fi; \
-	{ echo "input_paths:"; \
+	@if grep -Eq '^(x|undriven|full_case|parallel_case)\b' $(PNR_DIR)/$*/eq/in/findings.txt; then \
+	  grep -E '^(x|undriven|full_case|parallel_case)\b' $(PNR_DIR)/$*/eq/in/findings.txt; \
+	  echo "$* eqcheck refused, the reference leaves values open" > $(PNR_DIR)/$*/eqcheck.txt; \
+	  echo "pnr $*: the reference leaves values open, so no strict proof is possible"; exit 1; \
+	fi
+	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(call pnr_field,$*,3)'"; \
 	  echo "verilog_design2_top: '$(call pnr_field,$*,3)'"; \
 	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(strip $(PNR_LIBS) $(PNR_MACRO_LIBS)))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
+	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
@@ -121,6 +122,6 @@ $(addprefix pnr-eqcheck-,$(call pnr_names)): pnr-eqcheck-%:
 	@echo "pnr $*: proving the routed netlist against the reference"
 	@cd $(PNR_DIR)/$*/eq && status=0 && { eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$$?; } && \
 	grep -h 'Verdict' eqcheck.log | sed 's/^.*\] //' ; \
-	if test $$status -eq 0; then echo "$* eqcheck equivalent" > ../eqcheck.txt; echo "pnr $*: equivalent"; \
+	if test $$status -eq 0; then echo "$* eqcheck equivalent, golden_x free" > ../eqcheck.txt; echo "pnr $*: equivalent"; \
 	else echo "$* eqcheck exit $$status" > ../eqcheck.txt; tail -20 eqcheck.log; \
 	  echo "pnr $*: not proved, eqcheck exit $$status"; exit 1; fi

@@ -66,6 +66,10 @@ module tct_csr
   localparam cfg_t CFG_RESET = cfg_reset();
   localparam cfg_run_t CFG_RUN_RESET = CFG_RESET.run;
 
+  // Fields of a hodoscope range entry
+  localparam int RANGE_XMIN_LSB = 0;
+  localparam int RANGE_XMAX_LSB = 8;
+
   // Interrupt bits
   localparam int IRQ_W = 8;
   localparam int IRQ_COMMIT_DONE = 0;
@@ -156,6 +160,23 @@ module tct_csr
     hit = hit ||
         table_range(entry, TBL_HODO_RANGE_BASE, (TBL_INDEX_W + 1)'(TBL_HODO_RANGE_ENTRIES));
     return hit;
+  endfunction
+
+  // Keep the bits that a table entry holds, for a read of the entry just written
+  function automatic logic [APB_DATA_W-1:0] table_read_mask(input logic [TBL_INDEX_W-1:0] entry);
+    logic [APB_DATA_W-1:0] mask;
+    if (entry >= TBL_HODO_RANGE_BASE) begin
+      mask = '0;
+      mask[RANGE_XMIN_LSB+:COL_W] = '1;
+      mask[RANGE_XMAX_LSB+:COL_W] = '1;
+    end else if (entry >= TBL_HODO_MATCH_BASE) begin
+      mask = APB_DATA_W'({TILES{1'b1}});
+    end else if (entry >= TBL_GEO_COL_BASE) begin
+      mask = APB_DATA_W'({GEO_W{1'b1}});
+    end else begin
+      mask = '1;
+    end
+    return mask;
   endfunction
 
   // Match a histogram bin
@@ -419,7 +440,7 @@ module tct_csr
       unique case (kind_r)
         ACCESS_MONITOR: o_prdata = i_mon_rdata;
         ACCESS_HIST: o_prdata = i_mon_rdata;
-        ACCESS_TABLE: o_prdata = bypass_r ? tbl_wdata_r : i_tbl_rdata;
+        ACCESS_TABLE: o_prdata = bypass_r ? tbl_wdata_r & table_read_mask(tbl_addr_r) : i_tbl_rdata;
         default: o_prdata = rdata_r;
       endcase
     end

@@ -417,6 +417,14 @@ module tb_tct_hist;
         in_block(addr, 16'h6600, 4 * TILES);
   endfunction
 
+  // Bits of a table entry that the tables hold, the others read 0
+  function automatic logic [APB_DATA_W-1:0] table_field_mask(logic [APB_ADDR_W-1:0] addr);
+    if (addr >= 16'h6600) return 32'h0000_3F3F;
+    if (addr >= 16'h6400) return APB_DATA_W'((1 << TILES) - 1);
+    if (addr >= 16'h6000) return 32'h0000_FFFF;
+    return '1;
+  endfunction
+
   // Expected outcome of a transfer, taken in its setup cycle
   function automatic void expect_transfer(transfer_t request);
     logic follows_write;
@@ -440,7 +448,7 @@ module tb_tct_hist;
       apb_error_expected = request.write && commit_pending_model;
       // No unit answers the table bus here, so only a read that follows its own write has data
       if (!request.write && follows_write) begin
-        apb_expected = last_transfer.data;
+        apb_expected = last_transfer.data & table_field_mask(request.addr);
       end
     end else if (request.addr == REG_COMMIT) begin
       apb_error_expected = request.write && request.data[0] && commit_pending_model;

@@ -187,8 +187,17 @@ module tct_position_geometry
   )); a_no_write_while_pending :
   assert property (i_commit_pending |-> !(col_write || row_write));
 
+  // Skip the first cycle after reset, whose reload of the defaults is no switch
   a_active_only_at_switch :
-  assert property (!$past(switch_now) |-> $stable(active_col_r) && $stable(active_row_r));
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
+      switch_now
+  ) |-> $stable(
+      active_col_r
+  ) && $stable(
+      active_row_r
+  ));
 `endif
 
 endmodule

@@ -1380,12 +1380,18 @@ never released itself or because a lowered ``ALIGN_DELAY`` passed over
 available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a
 commit with the write of frame ``C``, or with the first frame written after
 ``C`` when frame ``C`` is never written, and switches once per commit. An accept
-uses the values in force when its event starts.
+uses the values in force when its event starts, that is when the reader takes
+the accept from the queue. On a stalled stream that can be long before the
+header leaves.
 
-An L1 accept for frame ``F`` enters a queue of ``L1A_DEPTH`` entries. An accept
-that finds the queue full is dropped and counted, and the next event sent carries
-the ``L1A_DROPPED`` flag. Accepts are served in arrival order, each once the
-records of frame ``F + AFTER`` or of a later frame have been written. When no
+An L1 accept for frame ``F`` enters a queue of ``L1A_DEPTH`` entries in the
+cycle after it arrives. The reader can start the next event once it has issued
+the trailer of the previous one and its output buffer of eight words has room,
+even while words of earlier events wait there on a stalled stream. An accept that
+finds ``L1A_DEPTH`` accepts in the queue is dropped and counted, and the first
+event that starts in a later cycle carries the ``L1A_DROPPED`` flag. Accepts are
+served in arrival order, each once the records of frame ``F + AFTER`` or of a
+later frame have been written. When no
 earlier accept waits, no event is being sent and ``i_axis_tready`` is high, the
 header leaves nine cycles after the accept or eight cycles after that write,
 whichever is later. An
@@ -1409,7 +1415,7 @@ An event contains these words in order:
    * - 63:55
      - Type 0x0D0
    * - 54
-     - ``L1A_DROPPED``, an accept was dropped since the previous event
+     - ``L1A_DROPPED``, an accept was dropped since the previous event started
    * - 47:32
      - Event number, counting from 0 after reset, modulo 2^16
    * - 31:16
@@ -1507,7 +1513,7 @@ Busy
 the cycle two cycles before it:
 
 - The queue term: ``L1A_DEPTH - 4`` or more accepts wait in the queue (1 or more
-  in the formal build). The accept whose event is being sent no longer counts.
+  in the formal build). An accept no longer counts once its event has started.
 - The window term: one more accept, for the oldest frame allowed, could lose
   part of its window at the settings in force, and the readout is not idle.
 
@@ -2025,7 +2031,8 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - ``EVENT_COUNT``
      - RO
      - 0
-     - Events sent
+     - Events, counted when the reader issues the trailer, which on a stalled
+       stream is before it leaves
    * - 0x9304
      - ``L1A_DROP_COUNT``
      - RO
@@ -2035,7 +2042,7 @@ Every register is 32 bits at a word-aligned byte address. Fields not listed read
      - ``TRUNC_COUNT``
      - RO
      - 0
-     - Events with ``TRUNC_LIMIT`` or ``DATA_LOST``
+     - Events with ``TRUNC_LIMIT`` or ``DATA_LOST``, counted with ``EVENT_COUNT``
    * - 0x9400
      - ``SYNC_MISMATCH``
      - RO
@@ -2081,8 +2088,9 @@ above are in the map.
 
 Interrupt status bits: [0] commit done, [1] commit refused, [2] sync mismatch,
 [3] frame released with alignment error, [4] compact overflow, [5] late trigger
-word, [6] L1 accept dropped, [7] event truncated. ``o_irq`` is the OR of
-``IRQ_STATUS & IRQ_MASK``.
+word, [6] L1 accept dropped, [7] event truncated. Bit 7 is set when the reader
+issues the trailer of an event counted in ``TRUNC_COUNT``. ``o_irq`` is the OR
+of ``IRQ_STATUS & IRQ_MASK``.
 
 APB transfers
 ~~~~~~~~~~~~~

@@ -106,9 +106,10 @@ The block has one clock (500 MHz in the reference flow) and one synchronous
 active-low reset ``i_rst_n``. A frame is two cycles. Phase 0 is the first cycle
 of a frame and phase 1 the second.
 
-The block keeps a 16-bit frame counter. After reset it is not synchronized, and
-it waits for the frame sync input. The supervisor asserts ``i_sync_valid`` for
-one cycle with the system frame number in ``i_sync_frame``. That cycle is phase 0
+The block keeps a 16-bit frame counter. After reset it counts frames from 0 but
+is not synchronized, and it waits for the frame sync input. The supervisor
+asserts ``i_sync_valid`` for one cycle with the system frame number in
+``i_sync_frame``. That cycle is phase 0
 of frame ``S = i_sync_frame``, and the counter then follows the system numbering.
 The pulse is registered at the port, so the block has taken its sync from the
 next cycle on, which is phase 1 of ``S``. A read of ``FRAME`` or ``SYNC_STATUS``
@@ -1138,7 +1139,10 @@ phase 0 of counter frame
 In these rules ``ALIGN_DELAY`` is the value under which frame ``F + 30`` is
 released, except around a lowered value (see below). With ``ALIGN_DELAY`` at
 most 88 and ``LATENCY`` at least 128, no word is late. ``LATENCY`` takes 16 to
-1,024, and values below 128 are for tests. Late words are counted when they
+1,024, and values below 128 are for tests. A value outside the range of the
+build (see "Builds") is not allowed, and the words that leave under it are not
+specified. The formal build resets ``LATENCY`` to 256, so it needs a value in
+range committed before ``TRIG_OUT_EN`` is set. Late words are counted when they
 leave.
 
 A commit that lowers ``ALIGN_DELAY`` passes over frame ``F + 30``, or releases
@@ -1469,7 +1473,7 @@ At full load every frame writes ``W`` words, 38 in the large build and 32 in the
 small build, and the stream sends at most one word per cycle. An event of a
 window of ``n = BEFORE + AFTER + 1`` frames then holds ``W * n + MASK_WORDS + 2``
 words, which is 213 words for five frames in the large build and 166 in the small
-build. Every header is followed by four or five idle cycles, so the stream
+build. Every header is followed by at most five idle cycles, so the stream
 sustains one accept per about 109 frames (85 in the small build) at that window,
 and faster accepts wait in the queue.
 
@@ -1487,8 +1491,8 @@ The whole window is therefore complete when
 ``c + W * n <= 2 * (INDEX_FRAMES + 30 + AFTER) + 9``. An accept for frame ``F``
 that arrives in phase 0 of counter frame ``F + LATENCY``, while the queue is
 empty and no event is being sent, has ``c = 2 * (LATENCY - ALIGN_DELAY) + 9``.
-Every event sent before it adds its word count and the four or five idle cycles
-that follow its header. A frame that misses the bound by more than four cycles is
+Every event sent before it adds its word count and the idle cycles that follow
+its header. A frame that misses the bound by more than four cycles is
 cut short and flagged as above, and one that misses it by four cycles or fewer may
 go either way.
 
@@ -1533,7 +1537,8 @@ being sent.
 
 The window term compares a drain bound ``Q`` and a frame bound ``P`` with a
 deadline ``D``. ``Q`` is an upper bound, in cycles, on the time until every
-event already accepted has sent its trailer. Every event is counted with the
+event already accepted has sent its trailer, provided that no realignment
+happens in that time. Every event is counted with the
 same event bound ``E``, whatever records it turns out to hold. ``P`` bounds the
 time from the start of an event to the last record word of any window frame,
 less the time by which that frame is rewritten after the first window frame.
@@ -1566,8 +1571,12 @@ time from the arrival of an accept for the oldest frame still allowed,
 window frame. ``R_F`` bounds the time an accept for frame ``F`` that arrives in
 counter frame ``X`` waits for its window to be written. ``F - X`` is taken as a
 signed 16-bit difference, so a frame more than 32,767 frames ahead of the
-counter counts as behind it. ``BUSY_MARGIN`` covers the cycles between a row
-write and the reader's check, and the depth of the reader's pipeline.
+counter counts as behind it. In the same way, an accept is served once frame
+``F + AFTER`` is not ahead of the last frame written, with the difference taken
+as a signed 16-bit number, so an accept for a frame 32,767 frames ahead of the
+counter is served at once, without records and with ``DATA_LOST``.
+``BUSY_MARGIN`` covers the cycles between a row write and the reader's check,
+and the depth of the reader's pipeline.
 
 ``P`` is the largest, over the window frames ``k = 0`` to ``n - 1``, of
 ``min(W * (k + 1), WORD_LIMIT) + (k + 1) + 17 - 2 * k``. That is the header,
@@ -1641,7 +1650,8 @@ An accept for frame ``F`` that is taken while ``o_busy`` is low is sent without
 - ``P <= D`` at the settings in force.
 - It arrives in counter frame ``F + LATENCY`` or later, that is not before the
   trigger word of frame ``F``, and no later than ``F + LATENCY + 512``.
-- Every frame of its window was released after the block took its sync.
+- Every frame ``G`` of its window was written, that is released after the block
+  took its sync, with neither ``G`` nor ``G + 30`` passed over.
 - ``i_axis_tready`` stays high from its arrival until its trailer leaves.
 - No other accept arrived in the cycle before it.
 - No commit is pending or waiting to switch at its arrival, and none switches
@@ -2084,7 +2094,8 @@ read 0.
 
 The table window runs from 0x4000 to 0x7FFC. The word at address ``A`` is entry
 ``(A - 0x4000) / 4`` of the table bus, and only the entries of the tables listed
-above are in the map.
+above are in the map. The singles registers are in the map for instances ``i``
+below ``NUM_SINGLES``, and the pair registers for ``i`` below ``NUM_PAIRS``.
 
 Interrupt status bits: [0] commit done, [1] commit refused, [2] sync mismatch,
 [3] frame released with alignment error, [4] compact overflow, [5] late trigger
@@ -2164,8 +2175,9 @@ where they coincide. Counter reads return the snapshot copy. Writing
 takes the values before the clear. Events of the cycle in which the clear takes
 effect are counted after it. The readout counters take the snapshot and the
 clear one cycle later, because the readout unit registers them with the
-accepts and the stream that it counts. The histograms are cleared by the same write in the
-same cycle, but they have no snapshot copy (see Histograms).
+accepts and the stream that it counts. A read of a readout counter set up in the
+cycle of their snapshot returns the new copy. The histograms are cleared by the
+same write in the same cycle, but they have no snapshot copy (see Histograms).
 
 ``SOURCE_COUNT`` ``s`` counts the released frames in which trigger source ``s``
 of the table in "Trigger sources" is set, before the source map and the

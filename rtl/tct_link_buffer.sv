@@ -6,6 +6,7 @@ module tct_link_buffer
     parameter int WIDTH = 24,
     parameter int TAG_W = 7,
     parameter int READS = 8,
+    parameter int KEY_W = 0,
     localparam int DEPTH = LINK_BUF_DEPTH,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int PTR_W = ADDR_W + 1,
@@ -141,6 +142,36 @@ module tct_link_buffer
 
   a_reads_banked :
   assert property (READS % BANKS == 0);
+
+  // The top KEY_W bits of an entry name its channel, which no frame holds twice
+  if (KEY_W > 0) begin : g_key_once
+    logic key_held;
+
+    function automatic logic repeats_key(input logic [PTR_W-1:0] offset);
+      logic [     PTR_W-1:0] address;
+      logic [BANK_ROW_W-1:0] row;
+      logic [    BANK_W-1:0] bank;
+      address = head_r + offset;
+      row = slot_row(address, '0);
+      bank = address[BANK_W-1:0];
+      return (tag_r[row][bank] == i_write_tag)
+          && (data_r[row][bank][WIDTH-1-:KEY_W] == i_write_data[WIDTH-1-:KEY_W]);
+    endfunction
+
+    always_comb begin
+      key_held = 1'b0;
+      if (i_write) begin
+        for (int offset = 0; offset < DEPTH; offset++) begin
+          if ((offset < int'(count)) && repeats_key(PTR_W'(offset))) begin
+            key_held = 1'b1;
+          end
+        end
+      end
+    end
+
+    a_key_once :
+    assert property (i_write |-> !key_held);
+  end
 
   a_controls_known :
   assert property (!$isunknown({i_write, i_second, i_advance, i_flush}));

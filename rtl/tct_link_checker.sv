@@ -35,6 +35,9 @@ module tct_link_checker
   localparam logic [CH_W-1:0] AUX_CHANNEL_MAX = CH_W'(NUM_AUX - 1);
   localparam int AUX_LINE_W = $clog2(NUM_AUX);
 
+  // Frames below the release pointer at which the link's frame counts as stale
+  localparam int STALE_LIMIT = 3 << (FRAME_W - 3);
+
   // Sequence stage
   link_rec_t                         record;
   logic                              is_sync;
@@ -47,6 +50,8 @@ module tct_link_checker
   logic                              lost;
   logic                              far;
   logic                              sync_expected;
+  logic                              falls_stale;
+  logic                              relock;
   logic                              pass;
   logic      [NUM_LINK_COUNTERS-1:0] sequence_events;
 
@@ -56,6 +61,8 @@ module tct_link_checker
   frame_t                            current_nxt;
   logic                              current_last_r;
   logic                              current_last_nxt;
+  logic                              current_stale_r;
+  logic                              current_stale_nxt;
 
   // Classification stage
   logic                              check_valid_r;
@@ -73,8 +80,11 @@ module tct_link_checker
   logic                              in_time;
   logic                              same_frame;
   logic                              channel_taken;
-  frame_t                            stored_gap;
-  logic                              behind;
+  logic                              new_run;
+  frame_t                            stored_lead;
+  logic                              revisit;
+  frame_t                            seen_age;
+  frame_t                            stored_age;
   logic                              full;
   logic                              store;
   logic                              mark;
@@ -85,6 +95,8 @@ module tct_link_checker
   frame_t                            seen_frame_r;
   logic      [      CH_PER_LINK-1:0] seen_hit_r;
   logic      [          NUM_AUX-1:0] seen_aux_r;
+  logic                              restart_r;
+  logic                              revisit_r;
   logic                              stored_valid_r;
   frame_t                            stored_frame_r;
   logic      [           HELD_W-1:0] held_r;
@@ -102,8 +114,12 @@ module tct_link_checker
   // Place the frame against the release pointer at the buffer write
   assign current_ahead = current_r - i_write_open;
   assign ahead = current_ahead + FRAME_W'($signed(step));
-  assign lost = $signed(ahead) < -$signed(FRAME_W'(LINK_LOST_LIMIT));
-  assign far = $signed(ahead) >= $signed(FRAME_W'(LINK_FAR_LIMIT));
+
+  // A link that sends nothing leaves its frame behind. Once stale, every record it extends is lost,
+  // so a flag keeps that answer after the 16-bit distance wraps to a frame far ahead.
+  assign falls_stale = $signed(current_ahead) < -$signed(FRAME_W'(STALE_LIMIT));
+  assign lost = current_stale_r || ($signed(ahead) < -$signed(FRAME_W'(LINK_LOST_LIMIT)));
+  assign far = !current_stale_r && ($signed(ahead) >= $signed(FRAME_W'(LINK_FAR_LIMIT)));
   assign sync_expected = record.value == current_r + FRAME_W'(1);
   assign commit_gap = extended - i_commit_frame;
 
@@ -114,17 +130,21 @@ module tct_link_checker
     locked_nxt = locked_r;
     current_nxt = current_r;
     current_last_nxt = current_last_r;
+    current_stale_nxt = current_stale_r || falls_stale;
+    relock = 1'b0;
 
     if (i_link_valid) begin
       if (!i_synced || (!locked_r && !is_sync)) begin
         sequence_events[LCNT_UNLOCKED] = 1'b1;
       end else if (is_sync) begin
         // A sync record announces the next frame, so the one before it counts as closed
-        if (!locked_r || !sync_expected) begin
+        if (!locked_r || !sync_expected || current_stale_r) begin
           sequence_events[LCNT_PROTOCOL] = locked_r;
+          relock = 1'b1;
           locked_nxt = 1'b1;
           current_nxt = record.value - FRAME_W'(1);
           current_last_nxt = 1'b1;
+          current_stale_nxt = 1'b0;
         end
       end else if (duplicate) begin
         sequence_events[LCNT_DUPLICATE] = 1'b1;
@@ -133,6 +153,7 @@ module tct_link_checker
       end else begin
         current_nxt = extended;
         current_last_nxt = record.last;
+        current_stale_nxt = 1'b0;
         if (lost) begin
           sequence_events[LCNT_LATE] = 1'b1;
           locked_nxt = 1'b0;
@@ -148,10 +169,12 @@ module tct_link_checker
       locked_r <= 1'b0;
       current_r <= '0;
       current_last_r <= 1'b0;
+      current_stale_r <= 1'b0;
     end else begin
       locked_r <= locked_nxt;
       current_r <= current_nxt;
       current_last_r <= current_last_nxt;
+      current_stale_r <= current_stale_nxt;
     end
   end
 
@@ -211,9 +234,11 @@ module tct_link_checker
     end
   end
 
-  // Keep the buffer in frame order when a relock takes the link back to an earlier frame
-  assign stored_gap = check_frame_r - stored_frame_r;
-  assign behind = stored_valid_r && stored_gap[FRAME_W-1];
+  // A run of the frame that starts at or below the last frame stored revisits it, so its hits and
+  // aux records are dropped until a record of another frame arrives
+  assign new_run = !same_frame || restart_r;
+  assign stored_lead = stored_frame_r - check_frame_r;
+  assign revisit = new_run ? stored_valid_r && !stored_lead[FRAME_W-1] : revisit_r;
 
   assign full = held_r >= HELD_W'(LINK_BUF_DEPTH);
 
@@ -232,7 +257,7 @@ module tct_link_checker
         check_events[LCNT_PROTOCOL] = 1'b1;
       end else if ((is_hit || is_aux) && channel_taken) begin
         check_events[LCNT_DUPLICATE] = 1'b1;
-      end else if ((is_hit || is_aux) && behind) begin
+      end else if ((is_hit || is_aux) && revisit) begin
         check_events[LCNT_DUPLICATE] = 1'b1;
         mark = 1'b1;
       end else if ((is_hit || is_aux) && full) begin
@@ -244,16 +269,23 @@ module tct_link_checker
     end
   end
 
-  // Track the channels of the frame that arrived in time
+  // Forget the remembered frames once the release pointer passes them, because a quiet link
+  // leaves them arbitrarily old and their 16-bit numbers would alias later frames
+  assign seen_age   = i_write_open - seen_frame_r - FRAME_W'(1);
+  assign stored_age = i_write_open - stored_frame_r - FRAME_W'(1);
+
+  // Track the channels stored in the frame that arrived in time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_valid_r <= 1'b0;
       seen_frame_r <= '0;
       seen_hit_r   <= '0;
       seen_aux_r   <= '0;
+      revisit_r    <= 1'b0;
     end else if (in_time) begin
       seen_valid_r <= 1'b1;
       seen_frame_r <= check_frame_r;
+      revisit_r    <= revisit;
       if (!same_frame) begin
         seen_hit_r <= '0;
         seen_aux_r <= '0;
@@ -266,6 +298,19 @@ module tct_link_checker
           seen_aux_r[aux] <= 1'b1;
         end
       end
+    end else if (!seen_age[FRAME_W-1]) begin
+      seen_valid_r <= 1'b0;
+    end
+  end
+
+  // Open a run at the first record in time after a lock or relock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_r <= 1'b0;
+    end else if (relock) begin
+      restart_r <= 1'b1;
+    end else if (in_time) begin
+      restart_r <= 1'b0;
     end
   end
 
@@ -276,6 +321,8 @@ module tct_link_checker
     end else if (store) begin
       stored_valid_r <= 1'b1;
       stored_frame_r <= check_frame_r;
+    end else if (!stored_age[FRAME_W-1]) begin
+      stored_valid_r <= 1'b0;
     end
   end
 
@@ -335,7 +382,14 @@ module tct_link_checker
 
   // Entries go to the buffer in frame order
   a_store_order :
-  assert property (store && stored_valid_r |-> !stored_gap[FRAME_W-1]);
+  assert property (store && stored_valid_r |-> $signed(check_frame_r - stored_frame_r) >= 0);
+
+  // Remembered frames stay near the release pointer, so their 16-bit distances are exact
+  a_stored_recent :
+  assert property (stored_valid_r |-> $signed(stored_age) < $signed(FRAME_W'(LINK_LOST_LIMIT)));
+
+  a_seen_recent :
+  assert property (seen_valid_r |-> $signed(seen_age) < $signed(FRAME_W'(LINK_LOST_LIMIT)));
 
   a_free_held :
   assert property (i_freed + i_flushed <= held_r);

@@ -217,7 +217,8 @@ module tct_link_lane
   tct_link_buffer #(
       .WIDTH(WIDTH),
       .TAG_W(TAG_W),
-      .READS(READS)
+      .READS(READS),
+      .KEY_W(1 + CH_W)
   ) u_buffer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -1003,6 +1003,14 @@ module tb_tct_link_rx;
     end
   endfunction
 
+  function automatic void expect_count(input int link, input link_counter_e counter,
+                                       input longint value);
+    longint seen;
+    seen = snapshot_value(MON_LINK_BASE + APB_ADDR_W'(link * MON_LINK_STRIDE + 4 * counter));
+    check(seen == value, $sformatf(
+          "link %0d counter %s is %0d, expected %0d", link, counter.name(), seen, value));
+  endfunction
+
   function automatic void expect_flag(input longint frame, input int link, input bit value);
     if (!release_flag.exists(link_key(frame, link))) begin
       check(1'b0, $sformatf("frame %0d was never released", frame));
@@ -1358,15 +1366,177 @@ module tb_tct_link_rx;
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
-    expect_counts(5, '{0, 0, 1, 1, 1, 0, 0, 0});
+    expect_counts(5, '{0, 0, 2, 2, 1, 0, 0, 0});
     expect_flag(frame_f, 5, 1'b0);
     expect_flag(frame_f + 1, 5, 1'b1);
-    expect_flag(frame_f + 2, 5, 1'b0);
+    expect_flag(frame_f + 2, 5, 1'b1);
     expect_energy(frame_f + 1, 5 * CH_PER_LINK + 4, 0);
+    expect_energy(frame_f + 2, 5 * CH_PER_LINK + 6, 0);
     check(watch_energy[(frame_f+1)*NUM_XTALS+5*CH_PER_LINK+2] > 0,
           "hit stored before the relock lost");
-    check(watch_energy[(frame_f+2)*NUM_XTALS+5*CH_PER_LINK+6] > 0,
-          "hit resent after the relock lost");
+    check(watch_energy[(frame_f+2)*NUM_XTALS+5*CH_PER_LINK+3] > 0,
+          "hit stored before the relock lost");
+  endtask
+
+  // Link 4 stores a hit of F + 5 on channel 7, and the first hodoscope link an aux record of F + 5
+  // on line 1. A sync record then takes both back to F, and frames F to F + 5 each bring the same
+  // channel or line again with LAST. Every record resent is dropped and its frame marked, and
+  // F + 5 keeps its first entry alone.
+  task automatic scenario_revisit();
+    longint frame_f;
+    longint last;
+    longint at;
+    int hodo;
+    int named[$];
+    begin_scenario("relock to F after F + 5 was stored, then frames F to F + 5 again", 26000,
+                   $urandom_range(127, 1));
+    plan_start(30);
+    hodo = NUM_XLINKS;
+    frame_f = table_frame + 30;
+    last = frame_f + 40;
+    named = '{4, hodo, hodo + 1};
+    plan_others(named, first_frame, last);
+    send_empties(hodo + 1, first_frame, last, 60);
+    at = rel_cycle(frame_f) - 60;
+
+    // Store F + 5, relock to F and send F to F + 5
+    send_empties(4, first_frame, frame_f - 1, 60);
+    emit(4, at, make_record(frame_f + 5, KIND_HIT, 1'b1, 7, 3000));
+    send_sync(4, frame_f, at);
+    for (int k = 0; k <= 5; k++) emit(4, at, make_record(frame_f + k, KIND_HIT, 1'b1, 7, 5000 + k));
+    send_empties(4, frame_f + 6, last, 60);
+
+    // The same with aux records
+    send_empties(hodo, first_frame, frame_f - 1, 60);
+    emit(hodo, at, make_record(frame_f + 5, KIND_AUX, 1'b1, 1, 3000));
+    send_sync(hodo, frame_f, at);
+    for (int k = 0; k <= 5; k++) begin
+      emit(hodo, at, make_record(frame_f + k, KIND_AUX, 1'b1, 1, 5000 + k));
+    end
+    send_empties(hodo, frame_f + 6, last, 60);
+
+    for (int k = 0; k <= 5; k++) watch(frame_f + k, 4 * CH_PER_LINK + 7);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(4, '{0, 0, 6, 6, 1, 0, 0, 0});
+    expect_counts(hodo, '{0, 0, 6, 6, 1, 0, 0, 0});
+    for (int k = 0; k <= 5; k++) begin
+      expect_flag(frame_f + k, 4, 1'b1);
+      expect_flag(frame_f + k, hodo, 1'b1);
+      if (k < 5) expect_energy(frame_f + k, 4 * CH_PER_LINK + 7, 0);
+    end
+    check(watch_energy[(frame_f+5)*NUM_XTALS+4*CH_PER_LINK+7] > 0,
+          "hit stored before the relock lost");
+  endtask
+
+  // Link 0 and the first hodoscope link send hits and aux records for 100 frames, then only empty
+  // frames for 32,968 frames, then hits and aux records again. Their last stored frame is then more
+  // than half the 16-bit frame range old. Link 1 sends nothing over the same spell, then resumes
+  // without a sync record until one relocks it.
+  task automatic scenario_quiet();
+    localparam int QUIET_FRAMES = 32768 + 200;
+    localparam int RESUME_FRAMES = 60;
+    longint frame_q;
+    longint frame_r;
+    longint frame_s;
+    longint last;
+    int hodo;
+    int channels[$];
+    int named[$];
+    begin_scenario("hits after a quiet spell of 32,968 frames", 40000, $urandom_range(127, 1));
+    plan_start(30);
+    hodo = NUM_XLINKS;
+    frame_q = table_frame + 100;
+    frame_r = frame_q + QUIET_FRAMES;
+    frame_s = frame_r + RESUME_FRAMES;
+    last = frame_s + 40;
+    $display("link rx: quiet from frame %0d, hits again from %0d", frame_q, frame_r);
+
+    // Other links are quiet too over the spell, to keep the run short
+    named = '{0, 1, hodo};
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (l inside {named}) continue;
+      plan_frames(l, first_frame, frame_q + 4);
+      send_empties(l, frame_q + 5, frame_r - 5, 2 * lead[l]);
+      plan_frames(l, frame_r - 4, last);
+    end
+
+    // Hits and aux records before and after the spell
+    channels = {2, 11};
+    for (longint f = first_frame; f <= last; f++) begin
+      longint at;
+      at = rel_cycle(f) - 60;
+      if (f < table_frame || (f >= frame_q && f < frame_r)) begin
+        send_empty(0, f, at);
+        send_empty(hodo, f, at);
+      end else begin
+        send_hits(0, f, at, channels);
+        send_burst(hodo, f, at, 1, 1);
+      end
+    end
+    for (int k = 0; k < 8; k++) watch_link(frame_r + k, 0);
+
+    // Link 1 goes silent, resumes, and relocks with a sync record
+    plan_frames(1, first_frame, frame_q - 1);
+    plan_frames(1, frame_r, frame_s - 1);
+    send_sync(1, frame_s, rel_cycle(frame_s) - 60);
+    send_empties(1, frame_s, frame_s + 9, 60);
+    for (longint f = frame_s + 10; f <= last; f++) send_hits(1, f, rel_cycle(f) - 60, channels);
+    watch_link(frame_s + 10, 1);
+
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_clean(0, frame_r, frame_r + 7);
+    expect_clean(hodo, frame_r, frame_r + 7);
+    for (int k = 0; k < 8; k++) begin
+      check(watch_energy[(frame_r+k)*NUM_XTALS+2] > 0 && watch_energy[(frame_r+k)*NUM_XTALS+11] > 0,
+            $sformatf("hit of frame %0d after the quiet spell not used", frame_r + k));
+    end
+    expect_count(1, LCNT_LATE, 1);
+    expect_count(1, LCNT_PROTOCOL, 0);
+    expect_flag(frame_s + 10, 1, 1'b0);
+    check(watch_energy[(frame_s+10)*NUM_XTALS+CH_PER_LINK+2] > 0,
+          "hit after the relock of the silent link not used");
+  endtask
+
+  // Link 2 stores a hit on channel 5 of frame G and then falls silent. A late record unlocks it,
+  // and 65,536 frames after G a sync record relocks it and a hit on channel 5 arrives for
+  // G + 65,536, whose 16-bit number equals that of G.
+  task automatic scenario_alias();
+    localparam int ALIAS_FRAMES = 65536;
+    longint frame_g;
+    longint last;
+    longint at;
+    begin_scenario("a hit 65,536 frames after the last in-time record", 50000, $urandom_range(127, 1
+                   ));
+    plan_start(30);
+    frame_g = table_frame + 20;
+    last = frame_g + ALIAS_FRAMES + 40;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (l != 2) send_empties(l, first_frame, last, 2 * lead[l]);
+    end
+
+    // Store the hit, then unlock the link with a record far behind
+    send_empties(2, first_frame, frame_g - 1, 60);
+    emit(2, rel_cycle(frame_g) - 60, make_record(frame_g, KIND_HIT, 1'b0, 5, 4000));
+    emit(2, rel_cycle(frame_g + 200) + 1, make_record(frame_g + 1, KIND_EMPTY, 1'b1, 0, 0));
+
+    // Relock and send the hit again one frame range later
+    at = rel_cycle(frame_g + ALIAS_FRAMES) - 60;
+    send_sync(2, frame_g + ALIAS_FRAMES, at);
+    send_hit(2, frame_g + ALIAS_FRAMES, at, 5, 4000);
+    send_empties(2, frame_g + ALIAS_FRAMES + 1, last, 60);
+    watch(frame_g + ALIAS_FRAMES, 2 * CH_PER_LINK + 5);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_count(2, LCNT_DUPLICATE, 0);
+    expect_count(2, LCNT_LATE, 1);
+    expect_flag(frame_g + ALIAS_FRAMES, 2, 1'b0);
+    check(watch_energy[(frame_g+ALIAS_FRAMES)*NUM_XTALS+2*CH_PER_LINK+5] > 0,
+          "hit one frame range after the last in-time record not used");
   endtask
 
   // Run every scenario, or the one named by +scenario=N
@@ -1384,6 +1554,9 @@ module tb_tct_link_rx;
     if (only == 0 || only == 9) scenario_repeat();
     if (only == 0 || only == 10) scenario_before_first();
     if (only == 0 || only == 11) scenario_relock();
+    if (only == 0 || only == 12) scenario_revisit();
+    if (only == 0 || only == 13) scenario_quiet();
+    if (only == 0 || only == 14) scenario_alias();
   endtask
 
   initial begin

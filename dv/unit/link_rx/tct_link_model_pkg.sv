@@ -130,6 +130,8 @@ package tct_link_model_pkg;
     longint channel_frame[NUM_LINKS];
     bit [CH_PER_LINK-1:0] channel_seen[NUM_LINKS];
     bit [NUM_AUX-1:0] line_seen[NUM_LINKS];
+    bit restart[NUM_LINKS];
+    bit revisited[NUM_LINKS];
     arrival pending[$];
     stored_entry stored[NUM_LINKS][$];
     frame_state states[NUM_LINKS][longint];
@@ -177,6 +179,8 @@ package tct_link_model_pkg;
         table_new[l] = 1'b0;
         has_stored[l] = 1'b0;
         channel_known[l] = 1'b0;
+        restart[l] = 1'b0;
+        revisited[l] = 1'b0;
         stored[l].delete();
         states[l].delete();
         for (int k = 0; k < NUM_LINK_COUNTERS; k++) begin
@@ -458,6 +462,7 @@ package tct_link_model_pkg;
       if (kind == KIND_SYNC) begin
         frame = extend(word[15:0], at);
         if (locked[link] && frame != cur[link] + 1) bump(link, LCNT_PROTOCOL, check);
+        if (!locked[link] || frame != cur[link] + 1) restart[link] = 1'b1;
         locked[link] = 1'b1;
         cur[link] = frame - 1;
         cur_closed[link] = 1'b1;
@@ -498,13 +503,19 @@ package tct_link_model_pkg;
         return;
       end
 
-      // Arrived in time
+      // Arrived in time. A run of records of one frame opens at a change of frame or after a lock,
+      // and it revisits its frame when the last frame stored is at or beyond it.
       entry = entry_at(link, channel, frame, check, samples);
       if (!channel_known[link] || frame != channel_frame[link]) begin
         channel_known[link] = 1'b1;
         channel_frame[link] = frame;
         channel_seen[link] = '0;
         line_seen[link] = '0;
+        restart[link] = 1'b1;
+      end
+      if (restart[link]) begin
+        revisited[link] = has_stored[link] && last_stored[link] >= frame;
+        restart[link]   = 1'b0;
       end
       s.in_time = 1'b1;
       if (last) s.closed = 1'b1;
@@ -519,11 +530,9 @@ package tct_link_model_pkg;
         bump(link, LCNT_DUPLICATE, check);
         return;
       end
-      if (kind == KIND_HIT) channel_seen[link][channel] = 1'b1;
-      else line_seen[link][channel] = 1'b1;
 
-      // Keep the buffer in frame order after a relock to an earlier frame
-      if (has_stored[link] && frame < last_stored[link]) begin
+      // Drop every hit and aux record of a revisited frame
+      if (revisited[link]) begin
         s.marked = 1'b1;
         bump(link, LCNT_DUPLICATE, check);
         return;
@@ -543,9 +552,13 @@ package tct_link_model_pkg;
         has_stored[link]  = 1'b1;
         last_stored[link] = frame;
       end
-      if (kind == KIND_HIT)
+      if (kind == KIND_HIT) begin
+        channel_seen[link][channel] = 1'b1;
         s.energy[channel] = calibrate(word[15:0], entry[15:0], entry[30:16], samples);
-      else s.aux[channel] = word[15:0];
+      end else begin
+        line_seen[link][channel] = 1'b1;
+        s.aux[channel] = word[15:0];
+      end
     endfunction
   endclass
 

@@ -41,6 +41,8 @@ type
     closed : boolean;
     seen_frame : Frame;
     seen : array [Channel] of boolean;
+    restart : boolean;
+    revisited : boolean;
     stored_any : boolean;
     last_stored : Frame;
   end;
@@ -127,6 +129,9 @@ begin
     if checker[link].locked & checker[link].current + 1 != truth then
       drop(link, kind, truth, truth, PROTOCOL);
     endif;
+    if !checker[link].locked | checker[link].current + 1 != truth then
+      checker[link].restart := true;
+    endif;
     checker[link].locked := true;
     checker[link].current := truth - 1;
     checker[link].closed := true;
@@ -167,7 +172,9 @@ begin
     return;
   endif;
 
-  -- check 8 onwards, the record arrived in time
+  -- check 8 onwards, the record arrived in time. A run of the frame opens at a
+  -- change of frame or after a lock, and revisits the frame when the last frame
+  -- stored is at or beyond it.
   state[link][frame].in_time := true;
   if last then
     state[link][frame].closed := true;
@@ -177,6 +184,11 @@ begin
     for other : Channel do
       checker[link].seen[other] := false;
     endfor;
+    checker[link].restart := true;
+  endif;
+  if checker[link].restart then
+    checker[link].revisited := checker[link].stored_any & checker[link].last_stored >= frame;
+    checker[link].restart := false;
   endif;
   if kind = RESERVED | (kind = EMPTY & !last) then
     drop(link, kind, extended, truth, PROTOCOL);
@@ -189,8 +201,7 @@ begin
     drop(link, kind, extended, truth, DUPLICATE);
     return;
   endif;
-  checker[link].seen[channel] := true;
-  if checker[link].stored_any & frame < checker[link].last_stored then
+  if checker[link].revisited then
     state[link][frame].marked := true;
     drop(link, kind, extended, truth, DUPLICATE);
     return;
@@ -204,6 +215,7 @@ begin
   buffer[link].entry[buffer[link].count].frame := frame;
   buffer[link].entry[buffer[link].count].truth := truth;
   buffer[link].count := buffer[link].count + 1;
+  checker[link].seen[channel] := true;
   checker[link].stored_any := true;
   checker[link].last_stored := frame;
 end;
@@ -306,6 +318,8 @@ begin
     for channel : Channel do
       checker[link].seen[channel] := false;
     endfor;
+    checker[link].restart := false;
+    checker[link].revisited := false;
     checker[link].stored_any := false;
     undefine checker[link].last_stored;
     buffer[link].count := 0;
@@ -434,6 +448,17 @@ invariant "buffer in frame order"
     forall index : 1 .. DEPTH - 1 do
       index < buffer[link].count
         -> buffer[link].entry[index - 1].frame <= buffer[link].entry[index].frame
+    endforall
+  endforall;
+
+invariant "no frame holds two entries of one channel"
+  forall link : Link do
+    forall index : 1 .. DEPTH - 1 do
+      forall other : 0 .. DEPTH - 2 do
+        other < index & index < buffer[link].count
+          & buffer[link].entry[other].frame = buffer[link].entry[index].frame
+          -> buffer[link].entry[other].channel != buffer[link].entry[index].channel
+      endforall
     endforall
   endforall;
 

@@ -15,7 +15,7 @@ const
   -- Rules of the checker, false shows the plan without them
   MARK_BROKEN : true;
   FLUSH_PIPELINE : true;
-  RELOCK_FLOOR : true;
+  DROP_REVISITS : true;
 
 type
   Frame : -(HISTORY + 1) .. AHEAD - 1;
@@ -48,6 +48,8 @@ var
   checker_closed : boolean;
   broken : boolean;
   top : Frame;
+  run_open : boolean;
+  revisiting : boolean;
 
   -- calibration tables and commit
   table_version : boolean;
@@ -320,19 +322,35 @@ begin
   if isundefined(checker_frame) | frame != checker_frame then
     broken := false;
   endif;
+
+  if isundefined(checker_frame) | frame != checker_frame then
+    run_open := false;
+    revisiting := false;
+  endif;
   checker_frame := frame;
   checker_closed := last;
 
   at_write := frame - releases_before_write();
-  if RELOCK_FLOOR & !isundefined(top) & frame < top then
+  if at_write < 0 then
+    drop(frame, true);
+    broken := true;
+    return;
+  endif;
+  if at_write > EARLY then
+    drop(frame, true);
+    broken := true;
+    return;
+  endif;
+
+  -- A run of the frame in time revisits it when the last frame passed to the
+  -- buffer is at or beyond it
+  if !run_open then
+    revisiting := !isundefined(top) & top >= frame;
+    run_open := true;
+  endif;
+  if DROP_REVISITS & revisiting then
     -- the frame was sent before the relock, so the record repeats it
     drop(frame, false);
-  elsif at_write < 0 then
-    drop(frame, true);
-    broken := true;
-  elsif at_write > EARLY then
-    drop(frame, true);
-    broken := true;
   elsif hits_held() >= DEPTH then
     drop(frame, true);
     broken := true;
@@ -410,6 +428,8 @@ begin
   undefine checker_closed;
   broken := false;
   undefine top;
+  run_open := false;
+  revisiting := false;
   table_version := false;
   active_version := false;
   commit_pending := false;
@@ -449,6 +469,8 @@ ruleset commit : boolean; realign : 0 .. 2 do
     begin
       relocked := true;
       checker_closed := false;
+      run_open := false;
+      revisiting := false;
       for held : Ahead do
         lost[held] := false;
       endfor;

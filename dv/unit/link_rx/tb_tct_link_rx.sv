@@ -1266,6 +1266,41 @@ module tb_tct_link_rx;
     expect_flag(frame_f + 8, 0, 1'b1);
   endtask
 
+  // The burst of nine frames again, with the first channel of the ninth frame sent a second time
+  // after room has been freed. Its first hit was dropped at the full buffer, so the second is
+  // stored, and the frame stays marked.
+  task automatic scenario_overflow_repeat();
+    longint frame_f;
+    longint last;
+    longint start;
+    int channels[$];
+    int named[$];
+    begin_scenario("hit sent again after an overflow drop", 27000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 80;
+    last = frame_f + 40;
+    named = '{0};
+    plan_others(named, first_frame, last);
+    start = latest_cycle(frame_f + 8) - 9 * CH_PER_LINK;
+    send_empties(0, first_frame, frame_f - 1, 140);
+    for (int k = 0; k < 8; k++) send_full(0, frame_f + k, start, 0);
+    for (int c = 0; c < CH_PER_LINK; c++) channels.push_back(c);
+    send_hits(0, frame_f + 8, start, channels, 1'b0);
+    send_hit(0, frame_f + 8, start, 0, 6000);
+    check(link_free[0] - 1 == latest_cycle(frame_f + 8), "repeated hit misplaced");
+    send_empties(0, frame_f + 9, last, 16);
+    watch(frame_f + 8, 0);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_count(0, LCNT_DUPLICATE, 0);
+    check(snapshot_value(MON_LINK_BASE + APB_ADDR_W'(4 * LCNT_OVERFLOW)) > 0,
+          "no overflow drop in the ninth frame");
+    expect_flag(frame_f + 8, 0, 1'b1);
+    check(watch_energy[(frame_f+8)*NUM_XTALS] > 0,
+          "hit sent again after an overflow drop not used");
+  endtask
+
   // A burst that starts at the early limit, with a commit requested after its first records and
   // C inside it: frames before C use the old table and frames from C the new one
   task automatic scenario_commit_burst();
@@ -1557,6 +1592,7 @@ module tb_tct_link_rx;
     if (only == 0 || only == 12) scenario_revisit();
     if (only == 0 || only == 13) scenario_quiet();
     if (only == 0 || only == 14) scenario_alias();
+    if (only == 0 || only == 15) scenario_overflow_repeat();
   endtask
 
   initial begin

@@ -234,8 +234,8 @@ module tct_link_checker
     end
   end
 
-  // A run of the frame that starts at or below the last frame stored revisits it, so its hits and
-  // aux records are dropped until a record of another frame arrives
+  // Judge a run at its first record in time. It revisits its frame when the last frame stored is
+  // at or beyond it, and keeps that until a record of another frame arrives.
   assign new_run = !same_frame || restart_r;
   assign stored_lead = stored_frame_r - check_frame_r;
   assign revisit = new_run ? stored_valid_r && !stored_lead[FRAME_W-1] : revisit_r;

@@ -1538,7 +1538,8 @@ module tb_tct_link_rx;
 
   // Link 2 stores a hit on channel 5 of frame G and then falls silent. A late record unlocks it,
   // and 65,536 frames after G a sync record relocks it and a hit on channel 5 arrives for
-  // G + 65,536, whose 16-bit number equals that of G.
+  // G + 65,536, whose 16-bit number equals that of G. Link 3 stays locked at G through the
+  // silence, and its sync record announces G + 65,537, whose 16-bit number follows G.
   task automatic scenario_alias();
     localparam int ALIAS_FRAMES = 65536;
     longint frame_g;
@@ -1550,7 +1551,7 @@ module tb_tct_link_rx;
     frame_g = table_frame + 20;
     last = frame_g + ALIAS_FRAMES + 40;
     for (int l = 0; l < NUM_LINKS; l++) begin
-      if (l != 2) send_empties(l, first_frame, last, 2 * lead[l]);
+      if (l != 2 && l != 3) send_empties(l, first_frame, last, 2 * lead[l]);
     end
 
     // Store the hit, then unlock the link with a record far behind
@@ -1564,6 +1565,14 @@ module tb_tct_link_rx;
     send_hit(2, frame_g + ALIAS_FRAMES, at, 5, 4000);
     send_empties(2, frame_g + ALIAS_FRAMES + 1, last, 60);
     watch(frame_g + ALIAS_FRAMES, 2 * CH_PER_LINK + 5);
+
+    // Hold link 3 at G, then relock it one frame range later
+    send_empties(3, first_frame, frame_g, 60);
+    at = rel_cycle(frame_g + ALIAS_FRAMES + 1) - 60;
+    send_sync(3, frame_g + ALIAS_FRAMES + 1, at);
+    send_hit(3, frame_g + ALIAS_FRAMES + 1, at, 9, 4000);
+    send_empties(3, frame_g + ALIAS_FRAMES + 2, last, 60);
+    watch(frame_g + ALIAS_FRAMES + 1, 3 * CH_PER_LINK + 9);
     plan_tail(last + 1, last + 90, 30);
     finish_scenario(rel_cycle(last + 16));
 
@@ -1572,6 +1581,10 @@ module tb_tct_link_rx;
     expect_flag(frame_g + ALIAS_FRAMES, 2, 1'b0);
     check(watch_energy[(frame_g+ALIAS_FRAMES)*NUM_XTALS+2*CH_PER_LINK+5] > 0,
           "hit one frame range after the last in-time record not used");
+    expect_count(3, LCNT_PROTOCOL, 1);
+    expect_flag(frame_g + ALIAS_FRAMES + 1, 3, 1'b0);
+    check(watch_energy[(frame_g+ALIAS_FRAMES+1)*NUM_XTALS+3*CH_PER_LINK+9] > 0,
+          "hit after the relock one frame range later not used");
   endtask
 
   // Run every scenario, or the one named by +scenario=N

@@ -377,11 +377,11 @@ the table, and the first that applies decides.
      - Dropped
      - ``PROTOCOL``
    * - 9
-     - Second hit on one channel, or second aux record on one line, in one frame
+     - Hit on a channel, or aux record on a line, already stored in this visit of the frame
      - Dropped, the first is kept
      - ``DUPLICATE``
    * - 10
-     - Hit or aux record of a frame below the last frame stored for the link
+     - Hit or aux record of a revisited frame
      - Dropped, frame marked
      - ``DUPLICATE``
    * - 11
@@ -400,12 +400,21 @@ the table, and the first that applies decides.
 A record that reaches check 8 has arrived in time for its frame, whatever
 happens to it there, and closes its frame when it carries ``LAST``. Records
 dropped by checks 1 to 7 leave the closed state of their frame unchanged, but a
-record dropped by check 7 moves ``cur`` like any other record. The channel
-check of row 9 covers the records of the frame that arrived in time since the
-last in-time record of another frame. Check 10 keeps the buffer in frame order,
-and it only applies after a sync record has relocked the link to an earlier
-frame. The switched-off check uses the calibration table that the link is using
-at the check (see "Commit").
+record dropped by check 7 moves ``cur`` like any other record. The switched-off
+check uses the calibration table that the link is using at the check (see
+"Commit").
+
+A visit of a frame begins with an in-time record of it that follows an in-time
+record of another frame, or that is the first in-time record since the link
+locked or relocked. It lasts until an in-time record of another frame arrives.
+The frame is revisited for the whole visit when, at its first record, the last
+frame stored for the link is the same frame or a later one. This only happens
+after a sync record has relocked the link to an earlier frame. Check 9 counts
+only the entries stored in the current visit, so a hit dropped by check 10 or
+11 does not make a later hit on the same channel a duplicate. Together the two
+checks keep the buffer in frame order, and no frame ever holds two entries of
+one channel or aux line. Every check compares extended frame numbers as whole
+numbers, never modulo 2^16, however many frames lie between them.
 
 The entries held for a link, when a record that arrived in cycle ``a`` is
 checked, are the records stored from earlier arrivals, less the entries of

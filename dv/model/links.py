@@ -53,6 +53,7 @@ class Link:
         self.channel_frame = None
         self.channels = set()
         self.lines = set()
+        self.revisited = False
         self.lock_changes = []
 
     def count(self, model, counter, first, last=None):
@@ -103,6 +104,7 @@ class Link:
             self.set_locked(check, True)
             self.cur = announced - 1
             self.closed = True
+            self.channel_frame = None
             return
 
         # Extend the frame number
@@ -132,9 +134,7 @@ class Link:
         # Arrived in time
         settings = self.settings_at(model, check, frame)
         if frame != self.channel_frame:
-            self.channel_frame = frame
-            self.channels = set()
-            self.lines = set()
+            self.visit(frame)
         state = self.state(frame)
         state.in_time = True
         if last:
@@ -150,8 +150,7 @@ class Link:
         if channel in seen:
             self.count(model, DUPLICATE, *window)
             return
-        seen.add(channel)
-        if self.last_stored is not None and frame < self.last_stored:
+        if self.revisited:
             state.marked = True
             self.count(model, DUPLICATE, *window)
             return
@@ -163,11 +162,19 @@ class Link:
         # Store the calibrated entry
         self.stored.append(Stored(arrival, frame))
         self.last_stored = frame
+        seen.add(channel)
         if kind == KIND_HIT:
             _, gain, pedestal = settings.channel(self.index, channel)
             state.hits[channel] = calibrate(value, pedestal, gain, settings.nsamples)
         else:
             state.aux[channel] = value
+
+    # Start a visit of the frame, revisited when an entry of it or of a later frame is already stored
+    def visit(self, frame):
+        self.channel_frame = frame
+        self.channels = set()
+        self.lines = set()
+        self.revisited = self.last_stored is not None and self.last_stored >= frame
 
     # Read the frame at its release and judge it
     def release(self, model, cycle, frame):

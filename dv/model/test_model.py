@@ -634,6 +634,121 @@ def test_link_realignment_flush():
     assert commit_frame in outcome and commit_frame + 9 in outcome
 
 
+def run_link_plan(index, records, after=None, last_frame=LINK_FIRST + 60, build_name="small", lead=30):
+    """Link index sends the frames of records as given and every other frame as one empty record, each
+    frame followed by the words of after, and every other link sends empty frames"""
+    build = BUILDS[build_name]
+    after = after or {}
+    stim = Stimulus(cycles=release_cycle(last_frame) + 60)
+    stim.sync = [(LINK_SYNC_CYCLE, LINK_SYNC_FRAME)]
+    enabled = [c for c in range(16) if build.channel_enabled_by_geometry(index, c)]
+    for k, channel in enumerate(enabled):
+        entry = 16 * index + channel
+        stim.apb.append(Transfer(RESET_PIN_DELAY + 3 * k, True, regs.CAL_TABLE + 4 * entry, 1 << 31 | 4096 << 16))
+    stim.apb.append(Transfer(60, True, regs.COMMIT, 1))
+    for link in range(build.num_links):
+        stim.links.append((45, link, link_record(LINK_SYNC_FRAME, 3, 0, 0, LINK_SYNC_FRAME)))
+        free = 46
+        for frame in range(LINK_SYNC_FRAME, last_frame + 40):
+            words = [link_record(frame, 1, 1, 0, 0)]
+            if link == index:
+                words = records.get(frame, words) + after.get(frame, [])
+            start = max(free, release_cycle(frame) - 2 * (lead if link == index else 30))
+            for k, word in enumerate(words):
+                stim.links.append((start + k, link, word))
+            free = start + len(words)
+    stim.links.sort(key=lambda item: (item[0], item[1]))
+
+    outcome = {}
+    original = links.Link.release
+
+    def release(link, model, cycle, frame):
+        mark, hits, aux = original(link, model, cycle, frame)
+        if link.index == index:
+            outcome[frame] = (mark, dict(hits), dict(aux))
+        return mark, hits, aux
+
+    links.Link.release = release
+    try:
+        model = run_model(build_name, stim, verbose=False)
+    finally:
+        links.Link.release = original
+    base = regs.LINK_COUNT + 0x20 * index
+    counts = [model.final_counters[base + 4 * k] for k in range(regs.NUM_LINK_COUNTERS)]
+    return outcome, counts
+
+
+def link_counts(**named):
+    names = ["LATE", "MISSING", "DUPLICATE", "INCOMPLETE", "PROTOCOL", "OVERFLOW", "UNLOCKED", "FLUSHED"]
+    return [named.get(name, 0) for name in names]
+
+
+@pytest.mark.parametrize("index, kind, channel", [(0, 0, 3), (12, 2, 0), (13, 2, 2)])
+def test_link_relock_revisits_stored_frames(index, kind, channel):
+    # A record of F + 5 is stored, a sync record relocks the link to F, and F to F + 5 follow
+    first = LINK_FIRST + 10
+    after = {first - 1: [link_record(first + 5, kind, 1, channel, 700),
+                         link_record(first, 3, 0, 0, first)]}
+    records = {first + k: [link_record(first + k, kind, 1, channel, 100 + k)] for k in range(6)}
+    outcome, counts = run_link_plan(index, records, after)
+    stored = 1 if kind == 0 else 2
+    for k in range(5):
+        assert outcome[first + k][0]
+        assert not outcome[first + k][stored]
+    assert outcome[first + 5][0] and outcome[first + 5][stored] == {channel: 700}
+    assert not outcome[first + 6][0] and not outcome[first - 1][0]
+    assert counts == link_counts(DUPLICATE=6, INCOMPLETE=6, PROTOCOL=1)
+
+
+def test_link_relock_to_the_same_frame():
+    # Frame F is sent again after a sync record that announces F, with a hit on another channel
+    first = LINK_FIRST + 10
+    records = {first: [link_record(first, 0, 1, 3, 400)]}
+    after = {first: [link_record(first, 3, 0, 0, first), link_record(first, 0, 1, 5, 300)]}
+    outcome, counts = run_link_plan(0, records, after)
+    assert outcome[first] == (True, {3: 400}, {})
+    assert not outcome[first + 1][0]
+    assert counts == link_counts(DUPLICATE=1, INCOMPLETE=1, PROTOCOL=1)
+
+
+def test_link_relock_forward_revisits_nothing():
+    # A sync record skips F to F + 2, and the frames after them are stored as usual
+    first = LINK_FIRST + 10
+    after = {first - 1: [link_record(first + 3, 3, 0, 0, first + 3)]}
+    records = {first + k: [] for k in range(3)}
+    records.update({first + k: [link_record(first + k, 0, 1, 3, 100 + k)] for k in range(3, 6)})
+    outcome, counts = run_link_plan(0, records, after)
+    for k in range(3):
+        assert outcome[first + k] == (True, {}, {})
+    for k in range(3, 6):
+        assert outcome[first + k] == (False, {3: 100 + k}, {})
+    assert counts == link_counts(MISSING=3, PROTOCOL=1)
+
+
+def test_link_overflow_drop_leaves_its_channel_free():
+    # Nine full frames and a second hit on channel 0 of the ninth, sent once entries of the first are free
+    placed = full_frames(LINK_FIRST, 9, latest_cycle(LINK_FIRST + 8) - 144)
+    start, hits = placed[LINK_FIRST + 8]
+    placed[LINK_FIRST + 8] = (start, hits + [(0, 999)])
+    outcome, counts = run_link_zero(placed, lead=70)
+    mark, hits = outcome[LINK_FIRST + 8]
+    assert mark and hits == {0: 999, **{c: 100 + 128 + c for c in range(11, 16)}}
+    assert counts == link_counts(OVERFLOW=11, INCOMPLETE=1)
+
+
+def test_link_stores_after_a_quiet_spell():
+    # A hit and an aux record stored up to F, then empty frames for more than 2^15 frames, then again
+    first = LINK_FIRST
+    spell = 32768 + 5
+    frames = list(range(first, first + 4)) + list(range(first + 4 + spell, first + 8 + spell))
+    records = {f: [link_record(f, 0, 0, 3, 200 + f % 100), link_record(f, 2, 1, 0, 300 + f % 100)]
+               for f in frames}
+    outcome, counts = run_link_plan(1, records, last_frame=frames[-1] + 10, build_name="formal")
+    for f in frames:
+        assert outcome[f] == (False, {3: 200 + f % 100}, {0: 300 + f % 100})
+    assert counts == link_counts()
+
+
 def test_position_generated_showers_against_float64():
     rng = random.Random(31)
     worst = [0.0] * 4

@@ -899,7 +899,11 @@ class Generator:
     def directed_apb(self, item, frame):
         """Transfers from the case file, written as [op, address, data, strobe]"""
         self.next_apb = max(self.next_apb, self.cycle_of(frame))
-        for op in item["transfers"]:
+        spacing = item.get("spacing", APB_SPACING)
+        if spacing < 2:
+            raise SystemExit("gen: a transfer cannot be set up before the access phase of the one before it")
+        transfers = item["transfers"]
+        for index, op in enumerate(transfers):
             if op[0] == "C":
                 self.commit(self.block_sync_frame)
             elif op[0] == "WAIT":
@@ -915,6 +919,10 @@ class Generator:
                 # Leave the snapshot one frame before the next read
                 if address == regs.MON_CTRL:
                     self.next_apb += 2
+
+            # Set up the next transfer of the item as early as it asks, down to the cycle after this access phase
+            if op[0] in ("R", "W") and index + 1 < len(transfers):
+                self.next_apb -= APB_SPACING - spacing
 
     def directed_burst(self, item, frame):
         """Accepts on consecutive cycles, all before the first can be served"""

@@ -811,6 +811,20 @@ def test_reset_follows_pin():
     assert unlocked == [0, 0, 0, 0, 0, 1]
 
 
+def test_table_reads_right_after_writes():
+    # Each read is set up in the cycle after the access phase of the write before it
+    small = BUILDS["small"]
+    writes = [regs.GEO_COL, regs.GEO_ROW, regs.HODO_MATCH, regs.HODO_RANGE]
+    stim = Stimulus(cycles=200)
+    stim.sync = [(150, 1000)]
+    for k, address in enumerate(writes):
+        stim.apb += [Transfer(100 + 4 * k, True, address, 0xFFFFFFFF), Transfer(102 + 4 * k, False, address, 0)]
+    model = run_model("small", stim, verbose=False)
+    reads = [t for t in model.apb_results if not t.write]
+    assert [t.expect for t in reads] == ["0000ffff", "0000ffff", f"{(1 << small.tiles) - 1:08x}", "00003f3f"]
+    assert not any(t.error for t in model.apb_results)
+
+
 # Readout bounds and the busy rule
 import readout  # noqa: E402
 from check_accepts import compare_event  # noqa: E402

@@ -825,6 +825,19 @@ def test_table_reads_right_after_writes():
     assert not any(t.error for t in model.apb_results)
 
 
+def test_reset_restores_committed_geometry():
+    # GEO_COL 3 is committed, then a reset pulse of one cycle loads the defaults into both copies
+    stim = Stimulus(cycles=800)
+    stim.sync = [(40, 1000), (720, 2000)]
+    stim.apb = [Transfer(60, True, regs.GEO_COL + 12, 0xFC18), Transfer(64, True, regs.COMMIT, 1),
+                Transfer(300, False, regs.GEO_COL + 12, 0), Transfer(600, False, regs.GEO_COL + 12, 0)]
+    stim.resets = [(400, 1)]
+    model = run_model("small", stim, verbose=False)
+    default = default_columns(BUILDS["small"])[3]
+    assert model.reset_settings.geo_cols[3] == default and not model.commits
+    assert [t.expect for t in model.apb_results[2:]] == ["0000fc18", f"{default & 0xFFFF:08x}"]
+
+
 # Readout bounds and the busy rule
 import readout  # noqa: E402
 from check_accepts import compare_event  # noqa: E402

@@ -523,6 +523,8 @@ class Generator:
         if kind == "late":
             late_cycle = self.release_cycle(frame) + edit.get("after", 6)
             return records, max(cycle, late_cycle)
+        if kind == "relock_revisit":
+            return records + edit["words"], cycle
         if kind == "protocol":
             what = edit["what"]
             if what == "reserved":
@@ -580,6 +582,10 @@ class Generator:
             self.directed_arrival(item, frame)
         elif kind == "realign":
             self.directed_realign(item, frame)
+        elif kind == "quiet_spell":
+            self.directed_quiet_spell(item, frame)
+        elif kind == "relock_revisit":
+            self.directed_relock_revisit(item, frame)
         elif kind == "clear_counters":
             self.next_apb = max(self.next_apb, self.cycle_of(frame))
             self.write(regs.MON_CTRL, 2)
@@ -650,6 +656,72 @@ class Generator:
                 self.expect_link_counters(link, (counter,), item["counters"].get(name, 0))
         window = min(self.case["hit_window"], 4) + 2
         self.quiet_frames.update(range(frame - window, frame + window + 1))
+
+    def directed_quiet_spell(self, item, frame):
+        """Records on every link around a spell of frames that are each one empty record"""
+        b = self.build
+        spell = item["frames"]
+        active = item.get("active", 100)
+        last = frame + spell - 1
+        lead = item.get("lead")
+        for link in range(b.num_links):
+            self.hold_link(link, frame, last, lead)
+        self.quiet_frames.update(range(frame, last + 1))
+        before = range(frame - active, frame)
+        after = range(last + 1, last + 1 + active)
+        for f in list(before) + list(after):
+            self.spell_records(f)
+            self.frame_checks.append((f, 0))
+        accepts = item.get("accept_every", 50)
+        self.directed_accepts += [f for f in list(before) + list(after) if (f - before.start) % accepts == accepts // 2]
+        for link in range(b.num_links):
+            self.expect_link_counters(link, ERROR_COUNTERS.values())
+        self.log(f"records in frames {before.start} to {before.stop - 1} and {after.start} to {after.stop - 1}, "
+                 f"empty frames {frame} to {last}")
+
+    def spell_records(self, frame):
+        """One record per link: a crystal hit, and on a hodoscope link a tile hit or an LED pulse in turn"""
+        b = self.build
+        for link in range(b.num_xlinks):
+            col, row = b.position(link * CH_PER_LINK + self.rng.randrange(CH_PER_LINK))
+            self.deposit_exact(frame, col, row, self.rng.randint(150, 2500))
+        for link in range(b.num_xlinks, b.num_links):
+            first_tile = (link - b.num_xlinks) * CH_PER_LINK
+            if frame % 2:
+                tile = first_tile + self.rng.randrange(min(CH_PER_LINK, b.num_tiles - first_tile))
+                self.tiles.setdefault(frame, {})[tile] = self.raw_for(link * CH_PER_LINK + tile - first_tile,
+                                                                      self.rng.randint(30, 300), True)
+            else:
+                self.aux.setdefault(frame, {}).setdefault(link, {})[0] = LED_AMPLITUDE
+
+    def directed_relock_revisit(self, item, frame):
+        """A record of F + ahead, a sync record back to F, then F to F + ahead with a record each on one line"""
+        b = self.build
+        link = item["link"]
+        channel = item["channel"]
+        ahead = item.get("ahead", 5)
+        first_value, value = item.get("values", [700, 300])
+        crystal = link < b.num_xlinks
+        self.hold_link(link, frame - 8, frame + ahead + 8)
+        self.quiet_frames.update(range(frame - 8, frame + ahead + 9))
+        if crystal:
+            col, row = b.position(link * CH_PER_LINK + channel)
+            record = link_record(frame + ahead, KIND_HIT, 1, channel,
+                                 self.raw_for(link * CH_PER_LINK + channel, first_value, True))
+            for f in range(frame, frame + ahead + 1):
+                self.deposit_exact(f, col, row, value)
+        else:
+            record = link_record(frame + ahead, KIND_AUX, 1, channel, first_value)
+            for f in range(frame, frame + ahead + 1):
+                self.aux.setdefault(f, {}).setdefault(link, {})[channel] = value
+        sync = link_record(frame, KIND_SYNC, 0, 0, frame)
+        self.link_edits.append({"type": "relock_revisit", "link": link, "frame": frame - 1, "words": [record, sync]})
+        self.directed_accepts += [frame + 1, frame + ahead]
+        for f in range(frame, frame + ahead + 1):
+            self.frame_checks.append((f, 1))
+        for name, counter in ERROR_COUNTERS.items():
+            self.expect_link_counters(link, (counter,), item.get("counters", {}).get(name, 0))
+        self.log(f"link {link} sends frame {frame + ahead} after frame {frame - 1}, then relocks to frame {frame}")
 
     def directed_realign(self, item, frame):
         """ALIGN_DELAY, and LATENCY when given, changed with the trigger port off, C near the given frame"""

@@ -673,7 +673,9 @@ class Generator:
             self.spell_records(f)
             self.frame_checks.append((f, 0))
         accepts = item.get("accept_every", 50)
-        self.directed_accepts += [f for f in list(before) + list(after) if (f - before.start) % accepts == accepts // 2]
+        if accepts:
+            self.directed_accepts += [f for f in list(before) + list(after)
+                                      if (f - before.start) % accepts == accepts // 2]
         for link in range(b.num_links):
             self.expect_link_counters(link, ERROR_COUNTERS.values())
         self.log(f"records in frames {before.start} to {before.stop - 1} and {after.start} to {after.stop - 1}, "

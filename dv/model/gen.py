@@ -586,6 +586,8 @@ class Generator:
             self.directed_quiet_spell(item, frame)
         elif kind == "relock_revisit":
             self.directed_relock_revisit(item, frame)
+        elif kind == "late_wrap":
+            self.directed_late_wrap(item, frame)
         elif kind == "clear_counters":
             self.next_apb = max(self.next_apb, self.cycle_of(frame))
             self.write(regs.MON_CTRL, 2)
@@ -724,6 +726,33 @@ class Generator:
         for name, counter in ERROR_COUNTERS.items():
             self.expect_link_counters(link, (counter,), item.get("counters", {}).get(name, 0))
         self.log(f"link {link} sends frame {frame + ahead} after frame {frame - 1}, then relocks to frame {frame}")
+
+    def directed_late_wrap(self, item, frame):
+        """A hit in time on one channel, every frame late up to 2^16 frames later, then a hit there in time"""
+        b = self.build
+        link = item["link"]
+        channel = item["channel"]
+        lag = item.get("lag", 10)
+        last = frame + item.get("frames", 1 << 16)
+        col, row = b.position(link * CH_PER_LINK + channel)
+        for f in (frame, last):
+            self.deposit_exact(f, col, row, item.get("energy", 800))
+            self.frame_checks.append((f, 0))
+        self.hold_link(link, frame + 1, last - 1)
+
+        # Send each frame lag frames after its release, then catch up one record a cycle, every record late,
+        # so that the last frame is the first in time since the first
+        catch_up = 2 * lag + 12
+        for f in range(frame + 1, last - catch_up):
+            self.link_plans[(link, f)] = {"first": self.release_cycle(f) + 2 * lag}
+        for f in range(last - catch_up, last + 1):
+            self.link_plans[(link, f)] = {"last": self.latest_cycle(last) - (last - f)}
+        late = last - frame - 1
+        counts = {"LATE": late, "MISSING": late}
+        for name, counter in ERROR_COUNTERS.items():
+            self.expect_link_counters(link, (counter,), counts.get(name, 0))
+        self.log(f"link {link} sends frames {frame + 1} to {last - 1} late, channel {channel} hit in time "
+                 f"in frames {frame} and {last}")
 
     def directed_realign(self, item, frame):
         """ALIGN_DELAY, and LATENCY when given, changed with the trigger port off, C near the given frame"""

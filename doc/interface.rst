@@ -413,8 +413,9 @@ after a sync record has relocked the link to an earlier frame. Check 9 counts
 only the entries stored in the current visit, so a hit dropped by check 10 or
 11 does not make a later hit on the same channel a duplicate. Together the two
 checks keep the buffer in frame order, and no frame ever holds two entries of
-one channel or aux line. Every check compares extended frame numbers as whole
-numbers, never modulo 2^16, however many frames lie between them.
+one channel or aux line. Every check compares frames as extended frame numbers,
+never modulo 2^16, however many frames lie between them, so a link that stores
+nothing or sends nothing in time for a long spell is checked like any other.
 
 The entries held for a link, when a record that arrived in cycle ``a`` is
 checked, are the records stored from earlier arrivals, less the entries of

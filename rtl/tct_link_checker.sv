@@ -216,12 +216,12 @@ module tct_link_checker
   assign in_time = check_valid_r && !check_late_r && !check_early_r;
   assign line = check_channel_r[AUX_LINE_W-1:0];
 
-  // Look up the duplicates among the frame's records so far
+  // Look up the duplicates among the records stored in this visit of the frame
   assign same_frame = seen_valid_r && (seen_frame_r == check_frame_r);
 
   always_comb begin
     channel_taken = 1'b0;
-    if (same_frame) begin
+    if (!new_run) begin
       if (is_hit) begin
         channel_taken = seen_hit_r[check_channel_r];
       end else begin
@@ -274,7 +274,7 @@ module tct_link_checker
   assign seen_age   = i_write_open - seen_frame_r - FRAME_W'(1);
   assign stored_age = i_write_open - stored_frame_r - FRAME_W'(1);
 
-  // Track the channels stored in the frame that arrived in time
+  // Track the channels stored in the visit of the frame that arrived in time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_valid_r <= 1'b0;
@@ -286,7 +286,7 @@ module tct_link_checker
       seen_valid_r <= 1'b1;
       seen_frame_r <= check_frame_r;
       revisit_r    <= revisit;
-      if (!same_frame) begin
+      if (new_run) begin
         seen_hit_r <= '0;
         seen_aux_r <= '0;
       end

@@ -1465,6 +1465,39 @@ module tb_tct_link_rx;
           "hit stored before the relock lost");
   endtask
 
+  // Link 6 stores hits of F on channels 1 and 2, then a sync record relocks it to F itself. The
+  // relock starts a new visit of F, which is revisited, so channel 1 sent again with LAST is
+  // dropped by the revisit check and F is marked.
+  task automatic scenario_relock_same();
+    longint frame_f;
+    longint last;
+    longint at;
+    int named[$];
+    begin_scenario("relock to the frame being received", 27000, $urandom_range(127, 1));
+    plan_start(30);
+    frame_f = table_frame + 30;
+    last = frame_f + 40;
+    named = '{6};
+    plan_others(named, first_frame, last);
+    send_empties(6, first_frame, frame_f - 1, 60);
+    at = rel_cycle(frame_f) - 60;
+
+    // Store two hits of F, relock to F and send F again
+    emit(6, at, make_record(frame_f, KIND_HIT, 1'b0, 1, 3000));
+    emit(6, at, make_record(frame_f, KIND_HIT, 1'b0, 2, 3100));
+    send_sync(6, frame_f, at);
+    emit(6, at, make_record(frame_f, KIND_HIT, 1'b1, 1, 5000));
+    send_empties(6, frame_f + 1, last, 60);
+    watch_link(frame_f, 6);
+    plan_tail(last + 1, last + 90, 30);
+    finish_scenario(rel_cycle(last + 16));
+
+    expect_counts(6, '{0, 0, 1, 1, 1, 0, 0, 0});
+    expect_flag(frame_f, 6, 1'b1);
+    check(watch_energy[frame_f*NUM_XTALS+6*CH_PER_LINK+1] > 0, "hit stored before the relock lost");
+    check(watch_energy[frame_f*NUM_XTALS+6*CH_PER_LINK+2] > 0, "hit stored before the relock lost");
+  endtask
+
   // Link 0 and the first hodoscope link send hits and aux records for 100 frames, then only empty
   // frames for 32,968 frames, then hits and aux records again. Their last stored frame is then more
   // than half the 16-bit frame range old. Link 1 sends nothing over the same spell, then resumes
@@ -1606,6 +1639,7 @@ module tb_tct_link_rx;
     if (only == 0 || only == 13) scenario_quiet();
     if (only == 0 || only == 14) scenario_alias();
     if (only == 0 || only == 15) scenario_overflow_repeat();
+    if (only == 0 || only == 16) scenario_relock_same();
   endtask
 
   initial begin

@@ -503,19 +503,17 @@ package tct_link_model_pkg;
         return;
       end
 
-      // Arrived in time. A run of records of one frame opens at a change of frame or after a lock,
-      // and it revisits its frame when the last frame stored is at or beyond it.
+      // Arrived in time. A visit of a frame opens at a change of frame or after a lock, and it
+      // revisits its frame when the last frame stored is at or beyond it. The channel check counts
+      // the entries stored in the visit only.
       entry = entry_at(link, channel, frame, check, samples);
-      if (!channel_known[link] || frame != channel_frame[link]) begin
+      if (!channel_known[link] || frame != channel_frame[link] || restart[link]) begin
         channel_known[link] = 1'b1;
         channel_frame[link] = frame;
         channel_seen[link] = '0;
         line_seen[link] = '0;
-        restart[link] = 1'b1;
-      end
-      if (restart[link]) begin
         revisited[link] = has_stored[link] && last_stored[link] >= frame;
-        restart[link]   = 1'b0;
+        restart[link] = 1'b0;
       end
       s.in_time = 1'b1;
       if (last) s.closed = 1'b1;

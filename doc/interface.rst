@@ -316,7 +316,11 @@ sync, every record, sync records included, is dropped and counted as
 the ``i_sync_valid`` pulse or later, so a record in the pulse cycle itself is
 dropped. A sync record for frame ``N`` locks the link, and ``N`` is then the
 next frame expected. A sync record on a locked link that announces a frame other
-than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``. Locks
+than ``cur + 1`` is counted as ``PROTOCOL`` and relocks the link at ``N``. The
+16-bit number ``N`` is taken as the frame nearest the counter. A locked link
+whose ``cur`` has fallen more than 24,576 frames below the release pointer is
+stale, and a sync record on it is counted as ``PROTOCOL`` whatever frame it
+announces. Locks
 and ``cur`` are kept through a realignment.
 
 On a locked link let ``cur`` be the frame of the last record that was neither a

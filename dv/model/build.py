@@ -12,6 +12,8 @@ COMMIT_HOLD = 32
 LINK_EARLY_LIMIT = 64
 LINK_FAR_LIMIT = 128
 LINK_LOST_LIMIT = 128
+# Frames below the release pointer past which a locked link's cur is stale
+LINK_STALE_LIMIT = 24576
 K_MAX = 4
 NUM_SOURCES = 17
 TRIG_BITS = 32

@@ -4,8 +4,8 @@ from dataclasses import dataclass, field
 
 from build import (
     DUPLICATE, FLUSHED, INCOMPLETE, KIND_AUX, KIND_EMPTY, KIND_HIT, KIND_SYNC, LATE,
-    LINK_EARLY_LIMIT, LINK_FAR_LIMIT, LINK_LOST_LIMIT, MISSING, OVERFLOW, PROTOCOL, UNLOCKED,
-    split_link_record)
+    LINK_EARLY_LIMIT, LINK_FAR_LIMIT, LINK_LOST_LIMIT, LINK_STALE_LIMIT, MISSING, OVERFLOW, PROTOCOL,
+    UNLOCKED, split_link_record)
 from clusters import calibrate
 from regs import LINK_COUNT
 
@@ -99,7 +99,8 @@ class Link:
         if kind == KIND_SYNC:
             counter = model.counter_at(arrival)
             announced = counter + signed_step(value - counter, 16)
-            if self.locked and announced != self.cur + 1:
+            stale = model.released_up_to - self.cur > LINK_STALE_LIMIT
+            if self.locked and (announced != self.cur + 1 or stale):
                 self.count(model, PROTOCOL, *window)
             self.set_locked(check, True)
             self.cur = announced - 1

@@ -80,120 +80,139 @@ module tct_readout
   localparam logic [APB_ADDR_W-1:0] TRUNC_COUNT_ADDR = MON_READOUT_BASE + APB_ADDR_W'(8);
 
   // Registered inputs
-  logic                             phase;
-  frame_t                           frame;
-  logic                             rel_valid;
-  frame_t                           rel_frame;
-  logic                             synced;
-  logic                             cluster_valid;
-  frame_t                           cluster_frame;
-  logic                             cluster_top;
-  logic         [ MAX_CLUSTERS-1:0] cluster_rec_valid;
-  record_t      [ MAX_CLUSTERS-1:0] cluster_rec;
-  record_t      [ MAX_CLUSTERS-1:0] position_rec;
-  record_t      [ MAX_CLUSTERS-1:0] polar_rec;
-  logic                             single_valid;
-  frame_t                           single_frame;
-  logic                             single_top;
-  logic         [  NUM_SINGLES-1:0] single_fire;
-  record_t      [  NUM_SINGLES-1:0] single_rec;
-  logic                             pair_valid;
-  frame_t                           pair_frame;
-  logic         [    NUM_PAIRS-1:0] pair_fire;
-  record_t      [    NUM_PAIRS-1:0] pair_rec;
-  logic                             mc_valid;
-  frame_t                           mc_frame;
-  logic                             mult_fire;
-  record_t                          mult_rec;
-  calib_fire_t                      calib_fire;
-  record_t                          calib_rec;
-  logic                             l1a_valid;
-  frame_t                           l1a_frame;
-  logic                             axis_tready;
-  cfg_readout_t                     cfg_readout;
-  cfg_run_t                         cfg_run;
-  logic                             commit_pending;
-  frame_t                           commit_frame;
-  logic                             mon_snapshot;
-  logic                             mon_clear;
-  logic                             mon_read;
-  logic         [   APB_ADDR_W-1:0] mon_addr;
+  logic                                 phase;
+  frame_t                               frame;
+  logic                                 rel_valid;
+  frame_t                               rel_frame;
+  logic                                 synced;
+  logic                                 cluster_valid;
+  frame_t                               cluster_frame;
+  logic                                 cluster_top;
+  logic         [     MAX_CLUSTERS-1:0] cluster_rec_valid;
+  record_t      [     MAX_CLUSTERS-1:0] cluster_rec;
+  record_t      [     MAX_CLUSTERS-1:0] position_rec;
+  record_t      [     MAX_CLUSTERS-1:0] polar_rec;
+  logic                                 single_valid;
+  frame_t                               single_frame;
+  logic                                 single_top;
+  logic         [      NUM_SINGLES-1:0] single_fire;
+  record_t      [      NUM_SINGLES-1:0] single_rec;
+  logic                                 pair_valid;
+  frame_t                               pair_frame;
+  logic         [        NUM_PAIRS-1:0] pair_fire;
+  record_t      [        NUM_PAIRS-1:0] pair_rec;
+  logic                                 mc_valid;
+  frame_t                               mc_frame;
+  logic                                 mult_fire;
+  record_t                              mult_rec;
+  calib_fire_t                          calib_fire;
+  record_t                              calib_rec;
+  logic                                 l1a_valid;
+  frame_t                               l1a_frame;
+  logic                                 axis_tready;
+  cfg_readout_t                         cfg_readout;
+  cfg_run_t                             cfg_run;
+  logic                                 commit_pending;
+  frame_t                               commit_frame;
+  logic                                 mon_snapshot;
+  logic                                 mon_clear;
+  logic                                 mon_read;
+  logic         [       APB_ADDR_W-1:0] mon_addr;
 
   // Reader to output stage
-  logic                             stream_valid;
-  logic                             stream_ready;
-  record_t                          stream_data;
-  logic                             stream_last;
-  logic                             sent_valid;
-  logic                             sent_last;
-  logic                             sent_lost;
+  logic                                 stream_valid;
+  logic                                 stream_ready;
+  record_t                              stream_data;
+  logic                                 stream_last;
+  logic                                 sent_valid;
+  logic                                 sent_last;
+  logic                                 sent_lost;
+
+  // Write schedule
+  logic         [WORD_READY_FRAMES-1:0] history_valid_r;
+  logic         [WORD_READY_FRAMES-1:0] history_early_r;
+  frame_t       [WORD_READY_FRAMES-1:0] history_frame_r;
+  logic                                 rel_jump;
+  logic         [          ALIGN_W-1:0] skip_count;
+  logic                                 rel_seen_r;
+  frame_t                               rel_next_r;
+  frame_t                               release_read_r;
+  logic                                 due;
+  frame_t                               due_frame;
+  logic                                 due_seen_r;
+  frame_t                               due_last_r;
+  frame_t                               due_lag;
+  frame_t                               due_last_lag;
+  logic                                 partner_due;
+  logic                                 read_at_release;
+  logic                                 read_at_due;
 
   // Gather to writer
-  logic                             read_valid;
-  frame_t                           read_frame;
-  logic                             gather_valid;
-  frame_t                           gather_frame;
-  logic                             gather_present;
-  logic                             gather_released;
-  logic         [  FRAME_WORDS-1:0] gather_word_valid;
-  record_t      [  FRAME_WORDS-1:0] gather_word;
+  logic                                 read_valid;
+  frame_t                               read_frame;
+  logic                                 gather_valid;
+  frame_t                               gather_frame;
+  logic                                 gather_present;
+  logic                                 gather_released;
+  logic         [      FRAME_WORDS-1:0] gather_word_valid;
+  record_t      [      FRAME_WORDS-1:0] gather_word;
 
   // Writer to ring
-  logic                             row_we;
-  logic         [ INDEX_ADDR_W-1:0] row;
-  logic         [   ROW_GROUPS-1:0] group_we;
-  group_t       [   ROW_GROUPS-1:0] row_wdata;
-  index_entry_t                     index_wdata;
-  logic                             step;
-  frame_t                           step_frame;
-  logic                             written_valid;
-  frame_t                           written_frame;
-  logic         [ INDEX_FRAMES-1:0] row_written;
+  logic                                 row_we;
+  logic         [     INDEX_ADDR_W-1:0] row;
+  logic         [       ROW_GROUPS-1:0] group_we;
+  group_t       [       ROW_GROUPS-1:0] row_wdata;
+  index_entry_t                         index_wdata;
+  logic                                 step;
+  frame_t                               step_frame;
+  logic                                 written_valid;
+  frame_t                               written_frame;
+  logic         [     INDEX_FRAMES-1:0] row_written;
 
   // Reader to ring
-  logic                             group_re;
-  logic         [ INDEX_ADDR_W-1:0] group_row;
-  logic         [GROUP_INDEX_W-1:0] group_index;
-  group_t                           group_data;
-  logic                             index_re;
-  logic         [ INDEX_ADDR_W-1:0] index_addr;
-  index_entry_t [              1:0] index_entry;
+  logic                                 group_re;
+  logic         [     INDEX_ADDR_W-1:0] group_row;
+  logic         [    GROUP_INDEX_W-1:0] group_index;
+  group_t                               group_data;
+  logic                                 index_re;
+  logic         [     INDEX_ADDR_W-1:0] index_addr;
+  index_entry_t [                  1:0] index_entry;
 
   // Queue and reader
-  logic                             drop;
-  logic                             head_valid;
-  logic                             head_ready;
-  frame_t                           head_frame;
-  logic                             head_expired;
-  logic                             pop;
-  logic                             event_done;
-  logic                             event_flagged;
-  logic                             queue_busy;
+  logic                                 drop;
+  logic                                 head_valid;
+  logic                                 head_ready;
+  frame_t                               head_frame;
+  logic                                 head_expired;
+  logic                                 pop;
+  logic                                 event_done;
+  logic                                 event_flagged;
+  logic                                 queue_busy;
 
   // Active configuration
-  frame_t                           commit_lag;
-  frame_t                           staged_lag;
-  logic                             cfg_capture;
-  logic                             captured_r;
-  logic                             staged_valid_r;
-  frame_t                           staged_frame_r;
-  cfg_readout_t                     staged_cfg_r;
-  logic                             cfg_switch;
-  logic                             cfg_switched_r;
-  logic         [     WINDOW_W-1:0] before_r;
-  logic         [     WINDOW_W-1:0] after_r;
-  logic         [ WORD_LIMIT_W-1:0] word_limit_r;
+  frame_t                               commit_lag;
+  frame_t                               staged_lag;
+  logic                                 cfg_capture;
+  logic                                 captured_r;
+  logic                                 staged_valid_r;
+  frame_t                               staged_frame_r;
+  cfg_readout_t                         staged_cfg_r;
+  logic                                 cfg_switch;
+  logic                                 cfg_switched_r;
+  logic         [         WINDOW_W-1:0] before_r;
+  logic         [         WINDOW_W-1:0] after_r;
+  logic         [     WORD_LIMIT_W-1:0] word_limit_r;
 
   // Counters
-  logic         [    COUNTER_W-1:0] event_count_r;
-  logic         [    COUNTER_W-1:0] drop_count_r;
-  logic         [    COUNTER_W-1:0] trunc_count_r;
-  logic         [    COUNTER_W-1:0] event_snap_r;
-  logic         [    COUNTER_W-1:0] drop_snap_r;
-  logic         [    COUNTER_W-1:0] trunc_snap_r;
-  logic         [   APB_DATA_W-1:0] mon_rdata_r;
-  logic                             drop_event_r;
-  logic                             trunc_event_r;
+  logic         [        COUNTER_W-1:0] event_count_r;
+  logic         [        COUNTER_W-1:0] drop_count_r;
+  logic         [        COUNTER_W-1:0] trunc_count_r;
+  logic         [        COUNTER_W-1:0] event_snap_r;
+  logic         [        COUNTER_W-1:0] drop_snap_r;
+  logic         [        COUNTER_W-1:0] trunc_snap_r;
+  logic         [       APB_DATA_W-1:0] mon_rdata_r;
+  logic                                 drop_event_r;
+  logic                                 trunc_event_r;
 
   tct_readout_input u_input (
       .i_clk              (i_clk),
@@ -276,9 +295,82 @@ module tct_readout
       .o_mon_addr         (mon_addr)
   );
 
-  // Write frame F at the release of F+30
-  assign read_valid = rel_valid;
-  assign read_frame = rel_frame - FRAME_W'(WORD_READY_FRAMES);
+  // Keep each release for 30 frames, so that frame F comes due in cycle T_F + 60
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_valid_r <= '0;
+    end else if (!phase) begin
+      history_valid_r <= {history_valid_r[WORD_READY_FRAMES-2:0], rel_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!phase) begin
+      history_frame_r <= {history_frame_r[WORD_READY_FRAMES-2:0], rel_frame};
+    end
+  end
+
+  // Mark the frames whose F + 30 a jump of d frames releases early, which are those released fewer
+  // than 30 - d frames before the jump. The F + 30 of the older ones is passed over.
+  assign rel_jump   = rel_valid && rel_seen_r && (rel_frame != rel_next_r);
+  assign skip_count = ALIGN_W'(rel_frame - rel_next_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_early_r <= '0;
+    end else if (!phase) begin
+      history_early_r[0] <= 1'b0;
+      for (int stage = 0; stage < WORD_READY_FRAMES - 1; stage++) begin
+        history_early_r[stage+1] <= history_early_r[stage] ||
+            (rel_jump && (skip_count < ALIGN_W'(WORD_READY_FRAMES - stage)));
+      end
+    end
+  end
+
+  // Track the next release in order and the frame it completes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_seen_r <= 1'b0;
+    end else if (rel_valid) begin
+      rel_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rel_valid) begin
+      rel_next_r <= rel_frame + 1'b1;
+      release_read_r <= rel_frame + FRAME_W'(1) - FRAME_W'(WORD_READY_FRAMES);
+    end
+  end
+
+  // Track the newest frame due
+  assign due = !phase && history_valid_r[WORD_READY_FRAMES-1];
+  assign due_frame = history_frame_r[WORD_READY_FRAMES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_seen_r <= 1'b0;
+    end else if (due) begin
+      due_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (due) begin
+      due_last_r <= due_frame;
+    end
+  end
+
+  // Read frame F at the release of F + 30 once F is due, or when F comes due if a lowered
+  // ALIGN_DELAY released F + 30 early. A jump release never completes a frame that is due, and a
+  // frame whose F + 30 was passed over is never read.
+  assign due_lag = due_frame - release_read_r;
+  assign due_last_lag = due_last_r - release_read_r;
+  assign partner_due = due ? !due_lag[FRAME_W-1] : due_seen_r && !due_last_lag[FRAME_W-1];
+  assign read_at_release = rel_valid && !rel_jump && partner_due;
+  assign read_at_due = due && history_early_r[WORD_READY_FRAMES-1];
+  assign read_valid = read_at_release || read_at_due;
+  assign read_frame = read_at_due ? due_frame : release_read_r;
 
   tct_readout_gather u_gather (
       .i_clk              (i_clk),
@@ -603,6 +695,52 @@ module tct_readout
   // Shadow values hold while a commit is pending
   a_cfg_stable :
   assert property (commit_pending && $past(commit_pending) |-> $stable(cfg_readout));
+
+  // Frames are read in order, each by one path
+  logic   read_seen_r;
+  frame_t read_last_r;
+  frame_t read_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_seen_r <= 1'b0;
+    end else if (read_valid) begin
+      read_seen_r <= 1'b1;
+      read_last_r <= read_frame;
+    end
+  end
+
+  assign read_last = read_valid ? read_frame : read_last_r;
+
+  function automatic logic ahead_of(input frame_t later, input frame_t last);
+    frame_t lead;
+    lead = later - last;
+    return !lead[FRAME_W-1] && (lead != '0);
+  endfunction
+
+  a_read_one_path :
+  assert property (!(read_at_release && read_at_due));
+
+  a_read_order :
+  assert property (read_valid && read_seen_r |-> ahead_of(read_frame, read_last_r));
+
+  // Records reach the gather before the read of their frame, which cannot see a write of its own
+  // cycle
+  a_cluster_before_read :
+  assert property (cluster_valid && (read_seen_r || read_valid) |-> ahead_of(
+      cluster_frame, read_last
+  ));
+
+  a_single_before_read :
+  assert property (single_valid && (read_seen_r || read_valid) |-> ahead_of(
+      single_frame, read_last
+  ));
+
+  a_pair_before_read :
+  assert property (pair_valid && (read_seen_r || read_valid) |-> ahead_of(pair_frame, read_last));
+
+  a_mc_before_read :
+  assert property (mc_valid && (read_seen_r || read_valid) |-> ahead_of(mc_frame, read_last));
 `endif
 
 endmodule

@@ -464,10 +464,9 @@ module tct_readout_gather
     end
   end
 
-  // Frame F arrives before its read at the release of F + WORD_READY_FRAMES, that is no later than
-  // in the cycle of the release of F + WORD_READY_FRAMES - 1. A lowered ALIGN_DELAY brings that
-  // release forward for the frames evaluated before the jump, which then lose what comes late. The
-  // state goes in as arguments, which are sampled.
+  // Frame F arrives no later than in the cycle of the release of F + WORD_READY_FRAMES - 1. A
+  // lowered ALIGN_DELAY brings that release forward for the frames evaluated before the jump, whose
+  // read then waits until T_F + 60 instead. The state goes in as arguments, which are sampled.
   function automatic logic on_time(input frame_t frame, input logic released, input frame_t last,
                                    input logic jumped, input frame_t from, input frame_t to);
     frame_t lag;

@@ -31,8 +31,9 @@ package tct_readout_pkg;
   localparam int TRAILER_LOST_BIT = 53;
   localparam int TRAILER_DROPPED_BIT = 52;
 
-  // Gather slots, indexed by frame number
-  localparam int GATHER_SLOTS = 32;
+  // Gather slots, indexed by frame number. After a lowered ALIGN_DELAY a frame is read at T_F + 60,
+  // when records of frames up to 55 later can have arrived, so 32 slots would be too few.
+  localparam int GATHER_SLOTS = 64;
   localparam int GATHER_SLOT_W = $clog2(GATHER_SLOTS);
   localparam int GATHER_ADDR_W = GATHER_SLOT_W + 1;
 

@@ -166,13 +166,14 @@ module tct_readout_writer
     end
   end
 
-  // Commit the position with the write, so a reader sees both together
+  // Commit the position with the write, so a reader sees both together. A frame that is stepped
+  // over unwritten leaves the position on the last frame written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_valid_r <= 1'b0;
       written_frame_r <= '0;
     end else begin
-      if (write_valid_r) begin
+      if (row_we_r) begin
         written_valid_r <= 1'b1;
         written_frame_r <= index_wdata_r.frame;
       end

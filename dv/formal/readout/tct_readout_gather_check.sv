@@ -169,7 +169,8 @@ module tct_readout_gather_check
     assign single_rec[unit] = make_single(single_frame, i_single_top);
   end
 
-  // Request frame F at the release of F + WORD_READY_FRAMES, as the readout does
+  // Request frame F at the release of F + WORD_READY_FRAMES, as the readout does while no lowered
+  // ALIGN_DELAY skips frames
   assign read_valid = rel_valid;
   assign read_frame = next_r - FRAME_W'(WORD_READY_FRAMES);
 
@@ -469,16 +470,16 @@ module tct_readout_gather_check
 
     for (genvar column = 0; column < CLUSTER_COLUMNS; column++) begin : g_cluster_column
       assign cluster_column[column] =
-          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_64x64.u_macro.mem_r[address];
+          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.mem_r[address];
       assign cluster_out_column[column] =
-          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_64x64.u_macro.rdata_out;
+          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.rdata_out;
     end
 
     for (genvar column = 0; column < SINGLE_COLUMNS; column++) begin : g_single_column
       assign single_column[column] =
-          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_64x64.u_macro.mem_r[address];
+          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.mem_r[address];
       assign single_out_column[column] =
-          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_64x64.u_macro.rdata_out;
+          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.rdata_out;
     end
 
     assign cluster_entry = CLUSTER_ENTRY_W'(cluster_column);

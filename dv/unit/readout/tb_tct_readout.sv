@@ -47,11 +47,15 @@ module tb_tct_readout;
     record_t                records[NUM_SINGLES];
   } single_in_t;
 
-  // Accept modes: exact, gaps allowed with DATA_LOST, window gone from the index
+  // Accept modes: exact, gaps allowed with DATA_LOST, window gone from the index, and by the write
+  // rule, which is exact when every window frame was written and otherwise expects the records of
+  // the frames written with DATA_LOST
   typedef enum int {
     EXACT,
     LOSSY,
-    EXPIRED
+    EXPIRED,
+    BY_RULE,
+    GAPPED
   } accept_mode_e;
 
   typedef struct {
@@ -123,6 +127,8 @@ module tb_tct_readout;
   frame_data written[frame_t];
   logic released[frame_t];
   longint release_cycle[frame_t];
+  frame_t due_writes[longint];
+  longint write_cycle[frame_t];
   accept_t accepts[$];
   logic accept_request = 1'b0;
   frame_t accept_frame = '0;
@@ -142,12 +148,16 @@ module tb_tct_readout;
   int latency = LATENCY;
   int align = ALIGN;
   int commit_align = ALIGN;
+  int busy_align = ALIGN;
+  logic realign_armed = 1'b0;
+  int commit_releases = 0;
 
   // Settings of the commit in flight, applied at the write of its frame C
   int next_before = 2;
   int next_after = 2;
   int next_limit = 4095;
   int next_latency = LATENCY;
+  int next_align = ALIGN;
   logic switch_armed = 1'b0;
   longint switch_cycle = -100;
   int old_before = 2;
@@ -171,6 +181,7 @@ module tb_tct_readout;
   longint last_event_cycle = 0;
   longint first_word_cycle = 0;
   longint header_cycle = 0;
+  longint header_cycles[frame_t];
   frame_t event_frame = '0;
   int event_records = 0;
   logic [64:0] stall_word = '0;
@@ -277,7 +288,7 @@ module tb_tct_readout;
   endfunction
 
   function automatic int busy_deadline();
-    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + align - latency - LATE_FRAMES - before_frames) -
+    return 2 * (INDEX_FRAMES + WORD_READY_FRAMES + busy_align - latency - LATE_FRAMES - before_frames) -
         BUSY_MARGIN_CYCLES;
   endfunction
 
@@ -286,7 +297,7 @@ module tb_tct_readout;
     int cycles;
     int lead;
     lead   = int'($signed(frame_t'(frame - now)));
-    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + align) + BUSY_MARGIN_CYCLES;
+    cycles = 2 * (lead + after_frames + WORD_READY_FRAMES + busy_align) + BUSY_MARGIN_CYCLES;
     return (cycles > 0) ? cycles : 0;
   endfunction
 
@@ -445,24 +456,55 @@ module tb_tct_readout;
     pending_frames[frame] = data;
   endfunction
 
+  // Frame order modulo 2^16
+  function automatic logic at_or_after(frame_t frame, frame_t from);
+    frame_t lag;
+    lag = frame - from;
+    return !lag[FRAME_W-1];
+  endfunction
+
+  // Write the records of a frame in this cycle, as the ring does nine cycles later. The first frame
+  // written from frame C on switches the readout settings.
+  function automatic void write_frame(frame_t frame);
+    if (pending_frames.exists(frame)) begin
+      written[frame] = pending_frames[frame];
+      pending_frames.delete(frame);
+    end else begin
+      written[frame] = new();
+    end
+    write_cycle[frame] = cycle;
+    if (written.exists(frame_t'(frame - 8000))) written.delete(frame_t'(frame - 8000));
+    if (switch_armed && at_or_after(frame, commit_frame)) begin
+      switch_cycle = cycle + 9;
+      switch_armed = 1'b0;
+    end
+  endfunction
+
   function automatic void on_release(frame_t frame);
     frame_t final_frame;
+    longint due_cycle;
     released[frame] = 1'b1;
     release_cycle[frame] = cycle;
     if (released.exists(frame_t'(frame - EVAL_OFFSET))) make_frame(frame_t'(frame - EVAL_OFFSET));
-    final_frame = frame_t'(frame - WORD_READY_FRAMES);
-    if (pending_frames.exists(final_frame)) begin
-      written[final_frame] = pending_frames[final_frame];
-      pending_frames.delete(final_frame);
-    end
-    if (written.exists(frame_t'(final_frame - 8000))) written.delete(frame_t'(final_frame - 8000));
-    if (commit_pending && frame == frame_t'(commit_frame + COMMIT_HOLD))
-      pending_clear_cycle = cycle + 1;
 
-    // Records of frame C are written nine cycles after the release of C + 30
-    if (switch_armed && frame == frame_t'(commit_frame + WORD_READY_FRAMES)) begin
-      switch_cycle = cycle + 9;
-      switch_armed = 1'b0;
+    // Write frame F by the rule, and never where F + 30 is passed over
+    final_frame = frame_t'(frame - WORD_READY_FRAMES);
+    if (released.exists(final_frame)) begin
+      due_cycle = write_trigger(release_cycle[final_frame], cycle);
+      if (due_cycle > cycle) due_writes[due_cycle] = final_frame;
+      else write_frame(final_frame);
+    end
+
+    // Pending clears at the 32nd release after the first release of frame C or later
+    if (commit_pending && at_or_after(frame, commit_frame)) begin
+      commit_releases++;
+      if (commit_releases == COMMIT_HOLD + 1) pending_clear_cycle = cycle + 1;
+    end
+
+    // A realigning commit changes the release delay after frame C
+    if (realign_armed && frame == commit_frame) begin
+      align = commit_align;
+      realign_armed = 1'b0;
     end
   endfunction
 
@@ -489,6 +531,14 @@ module tb_tct_readout;
     return wanted;
   endfunction
 
+  // Every frame of the window written
+  function automatic logic window_written(frame_t frame);
+    for (int k = -before_frames; k <= after_frames; k++) begin
+      if (!written.exists(frame_t'(frame + k))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Expected event of the oldest accept. An accept taken before a switch may start under either
   // commit, and once one starts under the new commit every later one must too.
   function automatic event_t expected_event(record_t words[$]);
@@ -497,6 +547,7 @@ module tb_tct_readout;
     accept_t accept;
     int      records;
     accept = accepts.pop_front();
+    if (accept.mode == BY_RULE) accept.mode = window_written(accept.frame) ? EXACT : GAPPED;
     wanted = expected_with(accept, before_frames, after_frames, word_limit);
     if (accept.switching && old_allowed) begin
       older   = expected_with(accept, old_before, old_after, old_limit);
@@ -528,6 +579,7 @@ module tb_tct_readout;
     end
     wanted = expected_event(words);
     header_cycle = first_word_cycle;
+    header_cycles[wanted.frame] = first_word_cycle;
     event_frame = wanted.frame;
     event_records = words.size() - 2 - MASK_WORDS;
     events_seen++;
@@ -619,7 +671,18 @@ module tb_tct_readout;
     end
 
     // Trailer
-    if (wanted.mode != EXACT) begin
+    if (wanted.mode == GAPPED) begin
+      check(trailer == trailer_word(
+            wanted.truncated, 1'b1, wanted.dropped, wanted.frame, words.size()), $sformatf(
+            "event of frame %0d with frames never written: trailer %016h, expected %016h",
+            wanted.frame,
+            trailer,
+            trailer_word(
+                wanted.truncated, 1'b1, wanted.dropped, wanted.frame, words.size()
+            )
+            ));
+      if (trailer[53]) lost_events++;
+    end else if (wanted.mode != EXACT) begin
       // A window cut by the word limit may also have lost records, so either flag may be set
       truncated = wanted.mode == LOSSY && wanted.truncated && trailer[54];
       check(trailer == trailer_word(
@@ -668,6 +731,7 @@ module tb_tct_readout;
       after_frames = next_after;
       word_limit = next_limit;
       latency = next_latency;
+      busy_align = next_align;
     end
 
     // Time base
@@ -694,9 +758,10 @@ module tb_tct_readout;
     if (!commit_pending && !commit_request) cfg = random_cfg();
     if (commit_request && rst_n && synced && !phase) begin
       commit_pending = 1'b1;
-      commit_frame   = frame_t'(next_release + COMMIT_LEAD);
+      commit_frame = frame_t'(next_release + COMMIT_LEAD);
       commit_request = 1'b0;
-      switch_armed   = 1'b1;
+      switch_armed = 1'b1;
+      commit_releases = 0;
     end
 
     // Monitor pulses
@@ -713,6 +778,10 @@ module tb_tct_readout;
       rel_frame = next_release;
       on_release(next_release);
       next_release++;
+    end
+    if (due_writes.exists(cycle)) begin
+      if (rst_n) write_frame(due_writes[cycle]);
+      due_writes.delete(cycle);
     end
 
     // Compact and singles streams
@@ -846,6 +915,8 @@ module tb_tct_readout;
     pending_frames.delete();
     written.delete();
     released.delete();
+    due_writes.delete();
+    write_cycle.delete();
     accepts.delete();
     drop_since_event = 1'b0;
     event_number = 0;
@@ -855,6 +926,9 @@ module tb_tct_readout;
     latency = LATENCY;
     align = ALIGN;
     commit_align = ALIGN;
+    busy_align = ALIGN;
+    next_align = ALIGN;
+    realign_armed = 1'b0;
     switch_armed = 1'b0;
     switch_cycle = -100;
     old_allowed = 1'b0;
@@ -906,6 +980,7 @@ module tb_tct_readout;
     cfg.readout.word_limit = WORD_LIMIT_W'(limit_value);
     cfg.run.latency = LATENCY_W'(latency_value);
     cfg.run.align_delay = ALIGN_W'(commit_align);
+    next_align = commit_align;
     next_before = before_value;
     next_after = after_value;
     next_limit = limit_value;
@@ -1376,6 +1451,150 @@ module tb_tct_readout;
     report("reset");
   endtask
 
+  // Accept each frame of a list once its word has left
+  task automatic accept_frames(frame_t commit_at, int offsets[$]);
+    foreach (offsets[i]) begin
+      accept(frame_t'(commit_at + offsets[i]), BY_RULE);
+    end
+    drain(40000);
+  endtask
+
+  // Lower ALIGN_DELAY at the frame C of a commit, with full frames throughout. The frames from
+  // C + d - 29 to C are written 60 cycles after their own release, the frames from C - 29 to
+  // C + d - 30 and the frames passed over are never written, and the raise back pauses release.
+  task automatic test_lowered_align(int new_align, int window);
+    int     skip;
+    int     settled_delay;
+    int     offsets       [$];
+    frame_t frame;
+    frame_t first_early;
+    frame_t first_written;
+    frame_t commit_at;
+    string  name;
+    name = $sformatf("lowered ALIGN_DELAY %0d to %0d", align, new_align);
+    skip = align - new_align;
+    ready_percent = 100;
+    heavy = 1'b1;
+    commit(window, window, 4095);
+    run_frames(2 * WORD_READY_FRAMES);
+
+    // Header delay after a write on the usual schedule, with the accept waiting on an idle readout
+    frame = frame_t'(next_release - 20);
+    accept_now(frame, BY_RULE);
+    drain(20000);
+    settled_delay = int'(header_cycles[frame] - write_cycle[frame]);
+
+    // Lower the delay, with accepts for nine frames up to C - 8 in counter frame F + 7, which wait
+    // for their frames
+    commit_align  = new_align;
+    realign_armed = 1'b1;
+    request_commit(window, window, 4095, LATENCY);
+    commit_at = commit_frame;
+    first_early = frame_t'(commit_at - ((skip > 13) ? 8 : 16));
+    first_written = frame_t'(commit_at + skip - WORD_READY_FRAMES + 1);
+    for (int k = 0; k < 9; k++) begin
+      frame = frame_t'(first_early + k);
+      while (counter != frame_t'(frame + 7)) step();
+      accept_now(frame, BY_RULE);
+    end
+    drain(40000);
+    while (commit_pending || switch_armed || cycle < switch_cycle + 8) step();
+    check(busy_align == new_align, $sformatf("%s: commit did not switch", name));
+
+    // The first accept for a frame written late starts eight cycles after the write, as usual
+    if (!at_or_after(first_early, first_written)) first_early = first_written;
+    $display("%s: C = %0d, frame %0d written %0d cycles after its release, header %0d cycles later",
+             name, commit_at, first_early, write_cycle[first_early] - release_cycle[first_early],
+             header_cycles[first_early] - write_cycle[first_early]);
+    if (window == 0) begin
+      check(header_cycles[first_early] - write_cycle[first_early] == settled_delay, $sformatf(
+            "%s: header of frame %0d %0d cycles after its write, expected %0d",
+            name,
+            first_early,
+            header_cycles[first_early] - write_cycle[first_early],
+            settled_delay
+            ));
+    end
+
+    // Frames around the jump, once their words have left
+    while (int'(signed'(frame_t'(counter - commit_at))) < LATENCY + 2 * skip + 8) step();
+    offsets = {};
+    if (window == 0) begin
+      for (int k = -33; k <= skip + 3; k++) offsets.push_back(k);
+    end else begin
+      offsets = '{-33, -30, skip - 31, skip - 29, -3, 0, 2, skip - 1, skip + 1, skip + 3};
+    end
+    accept_frames(commit_at, offsets);
+
+    // Raise the delay back, which pauses release, and accept frames around the pause
+    commit_align  = ALIGN;
+    realign_armed = 1'b1;
+    request_commit(window, window, 4095, LATENCY);
+    commit_at = commit_frame;
+    while (commit_pending || switch_armed || cycle < switch_cycle + 8) step();
+    while (int'(signed'(frame_t'(counter - commit_at))) < LATENCY + 8) step();
+    offsets = {};
+    if (window == 0) begin
+      for (int k = -31; k <= 2; k++) offsets.push_back(k);
+    end else begin
+      offsets = '{-33, -30, -27, -3, 0, 3};
+    end
+    accept_frames(commit_at, offsets);
+    heavy = 1'b0;
+    commit(2, 2, 4095);
+    read_counters();
+    report(name);
+  endtask
+
+  // After a sync, with ALIGN_DELAY lowered from 48 to 8 at C = S + 72 and LATENCY 1,024, an accept
+  // for a frame passed over, in counter frame F + 1,024 while o_busy is low
+  task automatic test_busy_passed_over();
+    frame_t frame;
+    int     lost_before;
+    do_reset();
+    ready_percent = 100;
+    run_cycles(11);
+    do_sync(frame_t'(4000));
+    commit_align  = 8;
+    realign_armed = 1'b1;
+    request_commit(2, 2, 4095, 1024);
+    check(commit_frame == frame_t'(4072), $sformatf(
+          "passed over: commit frame %0d, expected S + 72", commit_frame));
+    frame = frame_t'(commit_frame + 20);
+    while (counter != frame_t'(frame + 1024)) step();
+    lost_before = lost_events;
+    check(!busy, "passed over: o_busy high on an idle readout");
+    accept_now(frame, BY_RULE);
+    drain(20000);
+    check(lost_events == lost_before + 1, "passed over: no DATA_LOST for a window never written");
+    read_counters();
+    report("passed over");
+  endtask
+
+  // After a sync at LATENCY 200, an accept for frame S - 1 in counter frame F + LATENCY + 511 while
+  // o_busy is low, whose window starts before the sync
+  task automatic test_busy_before_sync();
+    frame_t frame;
+    frame_t sync_frame;
+    int     lost_before;
+    do_reset();
+    ready_percent = 100;
+    run_cycles(7);
+    sync_frame = frame_t'(9000);
+    do_sync(sync_frame);
+    request_commit(2, 2, 4095, 200);
+    while (commit_pending || switch_armed) step();
+    frame = frame_t'(sync_frame - 1);
+    while (counter != frame_t'(frame + 200 + LATE_FRAMES - 1)) step();
+    lost_before = lost_events;
+    check(!busy, "before sync: o_busy high on an idle readout");
+    accept_now(frame, BY_RULE);
+    drain(20000);
+    check(lost_events == lost_before + 1, "before sync: no DATA_LOST for a window before the sync");
+    read_counters();
+    report("before sync");
+  endtask
+
   initial begin
     int unsigned seed;
     // The simulator seed applies unless +seed=N is given
@@ -1400,6 +1619,13 @@ module tb_tct_readout;
     test_busy_idle(20, 6);
     test_busy_idle(31, 6);
     test_reset();
+    test_lowered_align(36, 0);
+    test_lowered_align(35, 0);
+    test_lowered_align(24, 2);
+    test_lowered_align(47, 0);
+    test_lowered_align(19, 2);
+    test_busy_passed_over();
+    test_busy_before_sync();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

@@ -107,4 +107,13 @@ package tct_readout_ref_pkg;
     return word;
   endfunction
 
+  // Cycle of the trigger word of frame F, nine cycles before its records are written: the release
+  // of F + 30, or 60 cycles after the release of F where a lowered ALIGN_DELAY released F + 30
+  // sooner
+  function automatic longint write_trigger(longint frame_release, longint partner_release);
+    longint due;
+    due = frame_release + 2 * WORD_READY_FRAMES;
+    return (due > partner_release) ? due : partner_release;
+  endfunction
+
 endpackage

@@ -26,6 +26,7 @@ TESTS += unit/ram
 TESTS += unit/single
 TESTS += unit/trig_out
 TESTS += unit/readout
+TESTS += unit/readout_formal
 TESTS += unit/link_rx
 TESTS += unit/seed
 TESTS += unit/commit_drop

@@ -552,25 +552,40 @@ module tct_readout_reader
   a_word_in_frame :
   assert property (word_step |-> current_left_r != '0);
 
-  // Every record sent lies in the window, in ring order
-  logic   record_has_frame;
-  frame_t record_frame;
-  frame_t window_first;
-  frame_t record_offset;
-  frame_t last_record_frame_r;
-  frame_t record_step;
-  logic   record_seen_r;
+  // Every record sent lies in its own event's window, in ring order. Each item carries its event's
+  // window and frame through the group read, because the next event can start before the last
+  // records of this one leave it.
+  logic                                                 record_has_frame;
+  frame_t                                               record_frame;
+  frame_t                                               record_offset;
+  frame_t                                               last_record_frame_r;
+  frame_t                                               record_step;
+  logic                                                 record_seen_r;
+  frame_t [GROUP_READ_LATENCY-1:0]                      item_frame_r;
+  frame_t [GROUP_READ_LATENCY-1:0]                      item_first_r;
+  logic   [GROUP_READ_LATENCY-1:0][WINDOW_FRAMES_W-1:0] item_span_r;
 
-  assign window_first = event_frame_r - FRAME_W'(event_before_r);
+  always_ff @(posedge i_clk) begin
+    item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], current_frame_r};
+    item_first_r <= {
+      item_first_r[GROUP_READ_LATENCY-2:0], event_frame_r - FRAME_W'(event_before_r)
+    };
+    item_span_r <= {
+      item_span_r[GROUP_READ_LATENCY-2:0],
+      WINDOW_FRAMES_W'(event_before_r) + WINDOW_FRAMES_W'(event_after_r)
+    };
+  end
+
   assign record_has_frame = (ring_word[63:55] == TYPE_CLUSTER) ||
       (ring_word[63:55] == TYPE_SINGLE) || (ring_word[63:55] == TYPE_PAIR) ||
       (ring_word[63:55] == TYPE_MULT) || (ring_word[63:55] == TYPE_CALIB);
   assign record_frame = (ring_word[63:55] == TYPE_CLUSTER) ? ring_word[29:14] : ring_word[15:0];
-  assign record_offset = record_frame - window_first;
+  assign record_offset = record_frame - item_first_r[GROUP_READ_LATENCY-1];
   assign record_step = record_frame - last_record_frame_r;
 
+  // Restart the order with each header that leaves the pipeline
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n || (out_valid && (out_kind == ITEM_HEADER))) begin
       record_seen_r <= 1'b0;
     end else if (out_valid && (out_kind == ITEM_RECORD) && record_has_frame) begin
       record_seen_r <= 1'b1;
@@ -580,19 +595,13 @@ module tct_readout_reader
 
   a_record_in_window :
   assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
-      |-> record_offset <= FRAME_W'(event_before_r) + FRAME_W'(event_after_r));
+      |-> record_offset <= FRAME_W'(item_span_r[GROUP_READ_LATENCY-1]));
 
   a_records_in_order :
   assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
       && record_seen_r |-> !record_step[FRAME_W-1]);
 
   // Every record sent belongs to the frame whose row was read, so no overwritten row is sent
-  frame_t [GROUP_READ_LATENCY-1:0] item_frame_r;
-
-  always_ff @(posedge i_clk) begin
-    item_frame_r <= {item_frame_r[GROUP_READ_LATENCY-2:0], current_frame_r};
-  end
-
   a_record_of_row :
   assert property (out_valid && (out_kind == ITEM_RECORD) && record_has_frame
       |-> record_frame == item_frame_r[GROUP_READ_LATENCY-1]);

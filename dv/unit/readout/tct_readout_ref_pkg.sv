@@ -11,6 +11,12 @@ package tct_readout_ref_pkg;
     record_t words[$];
   endclass
 
+  // A window frame is available while its row still holds it: the frame was written, and frame
+  // F + INDEX_FRAMES, the next one of its row, was not
+  function automatic logic frame_available(ref frame_data written[frame_t], input frame_t frame);
+    return written.exists(frame) && !written.exists(frame_t'(frame + INDEX_FRAMES));
+  endfunction
+
   // Expected event
   typedef struct {
     frame_t  frame;

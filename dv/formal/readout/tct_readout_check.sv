@@ -466,26 +466,26 @@ module tct_readout_check
   localparam logic [1:0] READER_IDLE = 2'd0;
   localparam logic [1:0] READER_BODY = 2'd1;
 
-  word_kind_e   [STAGES-1:0] stage_kind;
-  record_t      [STAGES-1:0] stage_word;
-  logic                      walk_ok;
-  logic                      walk_in_event;
-  frame_t                    walk_frame;
-  logic                      walk_seen;
-  frame_t                    walk_last;
-  frame_t                    walk_offset;
-  logic         [       1:0] reader_state;
-  logic                      reading;
-  frame_t                    reader_first;
-  frame_t                    scan_offset;
-  frame_t                    current_offset;
-  frame_t                    second_offset;
+  word_kind_e   [            STAGES-1:0] stage_kind;
+  record_t      [            STAGES-1:0] stage_word;
+  logic                                  walk_ok;
+  logic                                  walk_in_event;
+  frame_t                                walk_frame;
+  logic                                  walk_seen;
+  frame_t                                walk_last;
+  frame_t                                walk_offset;
+  logic         [                   1:0] reader_state;
+  logic                                  reading;
+  frame_t                                reader_first;
+  frame_t                                scan_offset;
+  frame_t                                current_offset;
+  frame_t                                second_offset;
   frame_t       [INDEX_READ_LATENCY-1:0] lookup_offset;
   frame_t       [INDEX_READ_LATENCY-1:0] lookup_end;
-  logic         [       3:0] span_count;
-  frame_t       [SPAN_DEPTH-1:0] span_offset;
-  index_entry_t [SPAN_DEPTH-1:0] span_entry;
-  frame_t                    span_newest;
+  logic         [                   3:0] span_count;
+  frame_t       [        SPAN_DEPTH-1:0] span_offset;
+  index_entry_t [        SPAN_DEPTH-1:0] span_entry;
+  frame_t                                span_newest;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     assign stage_kind[stage] = word_kind_e'(2'(u_reader.stage_kind_r[stage]));
@@ -552,7 +552,7 @@ module tct_readout_check
   assign span_newest = span_offset[span_count-4'd1];
 
   for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span
-    assign span_entry[slot] = u_reader.u_span_fifo.u_ideal.entry_r[slot];
+    assign span_entry[slot]  = u_reader.u_span_fifo.u_ideal.entry_r[slot];
     assign span_offset[slot] = span_entry[slot].frame - reader_first;
   end
 
@@ -620,19 +620,19 @@ module tct_readout_check
   // Invariants of the writer, the model ring and the reader's group reads for induction. A frame's
   // row holds records of that frame only, until the writer passes it, and every group read in
   // flight is followed by the frame, first word and word count it was read for.
-  logic                                                    ranking;
-  logic                                                    write_busy;
-  frame_t                                                  rank_expected;
-  logic         [       FRAME_WORDS-1:0][ROW_COUNT_W-1:0]  rank_prefix;
-  logic         [       ROW_COUNT_W-1:0]                   rank_total;
-  logic                                                    tracked_written;
-  frame_t                                                  current_distance;
-  logic                                                    current_intact;
-  frame_t       [              2:0]                        group_frame_r;
-  logic         [              2:0][              7:0]       group_base_r;
-  logic         [              2:0][              7:0]       group_end_r;
-  logic         [              7:0]                        current_end;
-  logic         [              2:0]                        group_known_r;
+  logic                                      ranking;
+  logic                                      write_busy;
+  frame_t                                    rank_expected;
+  logic   [FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_prefix;
+  logic   [ROW_COUNT_W-1:0]                  rank_total;
+  logic                                      tracked_written;
+  frame_t                                    current_distance;
+  logic                                      current_intact;
+  frame_t [            2:0]                  group_frame_r;
+  logic   [            2:0][            7:0] group_base_r;
+  logic   [            2:0][            7:0] group_end_r;
+  logic   [            7:0]                  current_end;
+  logic   [            2:0]                  group_known_r;
 
   function automatic logic of_frame(input record_t word, input frame_t frame);
     return word[63:55] == TYPE_POSITION || word[63:55] == TYPE_POLAR
@@ -654,8 +654,9 @@ module tct_readout_check
 
   assign ranking = u_writer.rank_valid_r || u_writer.rank_hold_r;
   assign write_busy = u_writer.write_valid_r;
-  assign rank_expected = next_r - FRAME_W'(WORD_READY_FRAMES + 1)
-      - FRAME_W'($countones(request_valid_r));
+  assign rank_expected = next_r - FRAME_W'(WORD_READY_FRAMES + 1) - FRAME_W'($countones(
+      request_valid_r
+  ));
   assign tracked_written = u_writer.row_written_r[watch_frame_r[INDEX_ADDR_W-1:0]];
 
   always_comb begin
@@ -676,18 +677,18 @@ module tct_readout_check
       if (group_re) begin
         group_known_r[0] <= 1'b1;
         group_frame_r[0] <= u_reader.current_frame_r;
-        group_base_r[0] <= 8'(u_reader.current_word_r);
-        group_end_r[0] <= current_end;
+        group_base_r[0]  <= 8'(u_reader.current_word_r);
+        group_end_r[0]   <= current_end;
       end
       group_known_r[1] <= group_known_r[0];
       group_frame_r[1] <= group_frame_r[0];
-      group_base_r[1] <= group_base_r[0];
-      group_end_r[1] <= group_end_r[0];
+      group_base_r[1]  <= group_base_r[0];
+      group_end_r[1]   <= group_end_r[0];
       if (u_ring.group_read_r[GROUP_READ_LATENCY-2]) begin
         group_known_r[2] <= group_known_r[1];
         group_frame_r[2] <= group_frame_r[1];
-        group_base_r[2] <= group_base_r[1];
-        group_end_r[2] <= group_end_r[1];
+        group_base_r[2]  <= group_base_r[1];
+        group_end_r[2]   <= group_end_r[1];
       end
     end
   end
@@ -706,12 +707,13 @@ module tct_readout_check
     a_hold_gather :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[stage]
         || (phase_r == (stage % 2 == 0) && request_frame_r[stage] == next_r
-        - FRAME_W'(WORD_READY_FRAMES + 1) - FRAME_W'($countones(request_valid_r & ((1 << stage) - 1)))
-        && (!request_released_r[stage] || requested_released_r)
-        && (!(u_writer.row_written_r != '0 || u_writer.row_we_r
-        || (ranking && u_writer.rank_released_r)) || request_released_r[stage])
-        && (stage == 0 || !request_released_r[stage] || (request_valid_r & ((1 << stage) - 1)
-        & ~request_released_r) == '0)));
+        - FRAME_W'(WORD_READY_FRAMES + 1) - FRAME_W'($countones(
+        request_valid_r & ((1 << stage) - 1)
+    )) && (!request_released_r[stage] || requested_released_r) &&
+        (!(u_writer.row_written_r != '0 || u_writer.row_we_r ||
+           (ranking && u_writer.rank_released_r)) || request_released_r[stage]) &&
+        (stage == 0 || !request_released_r[stage] ||
+         (request_valid_r & ((1 << stage) - 1) & ~request_released_r) == '0)));
   end
 
   // Once a row is written, every later frame is released and written
@@ -728,8 +730,9 @@ module tct_readout_check
   for (genvar word = 0; word < FRAME_WORDS; word++) begin : g_rank_hold
     a_hold_rank :
     assert property (@(posedge i_clk) !started_r || !ranking
-        || (u_writer.rank_word_r[word] == place_word(u_writer.rank_frame_r, word)
-        && u_writer.rank_r[word] == rank_prefix[word]));
+        || (u_writer.rank_word_r[word] == place_word(
+        u_writer.rank_frame_r, word
+    ) && u_writer.rank_r[word] == rank_prefix[word]));
   end
 
   a_hold_rank_count :
@@ -739,25 +742,32 @@ module tct_readout_check
     a_hold_write_word :
     assert property (@(posedge i_clk) !started_r || !u_writer.row_we_r
         || ROW_COUNT_W'(place) >= u_writer.index_wdata_r.count
-        || of_frame(u_writer.row_wdata_r[place], u_writer.index_wdata_r.frame));
+        || of_frame(
+        u_writer.row_wdata_r[place], u_writer.index_wdata_r.frame
+    ));
 
     a_hold_row_word :
     assert property (@(posedge i_clk) !started_r || !tracked_written
         || ROW_COUNT_W'(place) >= u_ring.index_r.count
-        || of_frame(identity_word(u_ring.row_r[place/GROUP_WORDS][place%GROUP_WORDS]),
-        u_ring.index_r.frame));
+        || of_frame(
+        identity_word(u_ring.row_r[place/GROUP_WORDS][place%GROUP_WORDS]), u_ring.index_r.frame
+    ));
   end
 
   a_hold_write :
   assert property (@(posedge i_clk) !started_r || !write_busy
       || (u_writer.index_wdata_r.count <= ROW_COUNT_W'(ROW_WORDS) && (!u_writer.row_we_r
-      || u_writer.group_we_r == groups_of(u_writer.index_wdata_r.count))));
+      || u_writer.group_we_r == groups_of(
+      u_writer.index_wdata_r.count
+  ))));
 
   a_hold_row :
   assert property (@(posedge i_clk) !started_r || !tracked_written
       || (u_ring.index_r.frame[INDEX_ADDR_W-1:0] == watch_frame_r[INDEX_ADDR_W-1:0]
       && u_ring.index_r.count <= ROW_COUNT_W'(ROW_WORDS) && u_writer.written_valid_r
-      && intact_at(u_writer.written_frame_r, u_ring.index_r.frame)));
+      && intact_at(
+      u_writer.written_frame_r, u_ring.index_r.frame
+  )));
 
   // An index read of the followed row returns the model's entry as it was at the read, and at
   // most one write of the row lands before the entry is checked
@@ -775,7 +785,7 @@ module tct_readout_check
 
   for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_index_hold
     index_entry_t index_data;
-    assign index_data = u_ring.index_data_r[stage == 0 ? 0 : 1];
+    assign index_data = u_ring.index_data_r[stage==0?0 : 1];
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
       a_hold_index :
       assert property (@(posedge i_clk) !started_r || !u_reader.lookup_valid_r[stage]
@@ -784,8 +794,9 @@ module tct_readout_check
           && (!u_reader.lookup_written_r[stage][entry]
           || u_writer.row_written_r[INDEX_ADDR_W'(u_reader.lookup_frame_r[stage] + entry)])
           && (!u_reader.lookup_written_r[stage][entry] || !u_ring.index_tracked_r[stage][entry]
-          || (stage == 0 ? u_ring.index_r == u_ring.index_data_r[0] : snapshot_holds(index_data, 1'b0)))
-          && (stage != 1 || u_ring.index_data_r[0] == u_ring.index_data_r[1])));
+          || (stage == 0 ? u_ring.index_r == u_ring.index_data_r[0] : snapshot_holds(
+          index_data, 1'b0
+      ))) && (stage != 1 || u_ring.index_data_r[0] == u_ring.index_data_r[1])));
     end
   end
 
@@ -793,13 +804,17 @@ module tct_readout_check
   assert property (@(posedge i_clk) !started_r || !u_reader.second_valid_r
       || !u_reader.second_written_r || (u_writer.row_written_r[
       u_reader.second_frame_r[INDEX_ADDR_W-1:0]] && (u_reader.second_frame_r[INDEX_ADDR_W-1:0]
-      != watch_frame_r[INDEX_ADDR_W-1:0] || snapshot_holds(u_reader.second_entry_r, 1'b1))));
+      != watch_frame_r[INDEX_ADDR_W-1:0] || snapshot_holds(
+      u_reader.second_entry_r, 1'b1
+  ))));
 
   for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_entry_hold
     a_hold_span_entry :
     assert property (@(posedge i_clk) !started_r || span_count <= 4'(slot)
         || (span_entry[slot].count != '0 && (!reading || u_reader.event_expired_r
-        || span_holds(span_entry[slot]))));
+        || span_holds(
+        span_entry[slot]
+    ))));
   end
 
   assign current_distance = u_writer.written_frame_r - u_reader.current_frame_r;
@@ -819,13 +834,16 @@ module tct_readout_check
   for (genvar stage = 0; stage < 3; stage++) begin : g_group_hold
     for (genvar word = 0; word < GROUP_WORDS; word++) begin : g_word
       record_t data;
-      assign data = identity_word(stage == 2 ? u_ring.group_out_r[word]
-          : u_ring.group_data_r[stage][word]);
+      assign data = identity_word(
+          stage == 2 ? u_ring.group_out_r[word] : u_ring.group_data_r[stage][word]
+      );
       a_hold_group_word :
       assert property (@(posedge i_clk) !started_r || !group_known_r[stage]
           || group_frame_r[stage][INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
           || group_base_r[stage] + 8'(word) >= group_end_r[stage]
-          || of_frame(data, group_frame_r[stage]));
+          || of_frame(
+          data, group_frame_r[stage]
+      ));
     end
   end
 
@@ -856,18 +874,29 @@ module tct_readout_check
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_item_hold
     a_hold_item :
     assert property (@(posedge i_clk) !started_r || !u_reader.stage_valid_r[stage]
-        || stage_kind[stage] != WORD_RECORD || (group_known_r[group_source(stage)]
-        && group_frame_r[group_source(stage)] == item_frame_r[stage]
-        && group_base_r[group_source(stage)] + 8'(u_reader.stage_offset_r[stage])
-        < group_end_r[group_source(stage)]));
+        || stage_kind[stage] != WORD_RECORD || (group_known_r[group_source(
+        stage
+    )] && group_frame_r[group_source(
+        stage
+    )] == item_frame_r[stage] && group_base_r[group_source(
+        stage
+    )] + 8'(u_reader.stage_offset_r[stage]) < group_end_r[group_source(
+        stage
+    )]));
   end
 
   a_hold_loaded :
   assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
-      || !u_reader.group_loaded_r || (group_known_r[group_source(0)]
-      && group_frame_r[group_source(0)] == u_reader.current_frame_r
-      && group_base_r[group_source(0)] == 8'({u_reader.current_word_r[WORD_INDEX_W-1:GROUP_OFFSET_W],
-      GROUP_OFFSET_W'(0)}) && group_end_r[group_source(0)] == current_end));
+      || !u_reader.group_loaded_r || (group_known_r[group_source(
+      0
+  )] && group_frame_r[group_source(
+      0
+  )] == u_reader.current_frame_r && group_base_r[group_source(
+      0
+  )] == 8'({u_reader.current_word_r[WORD_INDEX_W-1:GROUP_OFFSET_W], GROUP_OFFSET_W'(0)}) &&
+      group_end_r[group_source(
+      0
+  )] == current_end));
 
 `endif
 

@@ -16,9 +16,9 @@ module tct_readout_reader
     output logic   o_pop,
     input  logic   i_l1a_drop,
 
-    // Writer position
-    input logic i_written_valid,
-    input frame_t i_written_frame,
+    // Writer, with its row writes
+    input logic i_row_we,
+    input logic [INDEX_ADDR_W-1:0] i_row,
     input logic [INDEX_FRAMES-1:0] i_row_written,
 
     // Active window
@@ -51,6 +51,10 @@ module tct_readout_reader
   localparam int SPAN_DEPTH = 12;
   localparam int SPAN_COUNT_W = $clog2(SPAN_DEPTH + 1);
   localparam int SPAN_W = $bits(index_entry_t);
+  // One rewrite mark per row offset, up to the widest window
+  localparam int WINDOW_SLOTS = 1 << WINDOW_FRAMES_W;
+  localparam int SLOTS = (INDEX_FRAMES < WINDOW_SLOTS) ? INDEX_FRAMES : WINDOW_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -76,14 +80,18 @@ module tct_readout_reader
   logic [WORD_LIMIT_W-1:0] event_limit_r;
   logic event_dropped_r;
   logic [WORD_COUNT_W-1:0] event_number_r;
-  logic event_expired_r;
   logic event_lost_r;
   logic event_trunc_r;
   logic [WORD_LIMIT_W-1:0] records_r;
   logic drop_pending_r;
   logic start;
-  frame_t event_lag;
-  logic expire_now;
+
+  // Rows written since the event started, by offset from the window's first row
+  logic [INDEX_ADDR_W-1:0] first_row_r;
+  logic [INDEX_ADDR_W-1:0] write_offset;
+  logic [SLOTS-1:0] rewritten_r;
+  logic [SLOT_W-1:0] scan_slot;
+  logic [SLOT_W-1:0] current_slot;
 
   // Index scan
   frame_t scan_frame_r;
@@ -127,7 +135,6 @@ module tct_readout_reader
   logic [WORD_INDEX_W-1:0] current_word_r;
   logic [ROW_COUNT_W-1:0] current_left_r;
   logic group_loaded_r;
-  frame_t distance;
   logic row_intact;
   logic fetch;
   logic intact;
@@ -172,21 +179,37 @@ module tct_readout_reader
   assign start = (state_r == ST_IDLE) && i_head_valid && i_head_ready && out_space;
   assign o_pop = start;
 
-  // Expire the active accept before its lag can wrap
-  assign event_lag = i_written_frame - event_frame_r;
-  assign expire_now = i_written_valid && !event_lag[FRAME_W-1] &&
-      (event_lag >= FRAME_W'(EXPIRE_LAG));
+  // Mark each row that the writer writes while the event is read. Its window was written before the
+  // event started, so such a write replaces the window frame that the row held. The writer's frame
+  // number is no measure of this, because it also steps over frames that are never written.
+  assign write_offset = i_row - first_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      rewritten_r <= '0;
+    end else if (i_row_we && (int'(write_offset) < SLOTS)) begin
+      rewritten_r[SLOT_W'(write_offset)] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      first_row_r <= INDEX_ADDR_W'(scan_frame_nxt);
+    end
+  end
 
   // Scan the index two frames at a time, in the reader's phase. The index is banked by frame
   // parity, so one read returns a frame and the next one.
-  assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && !event_expired_r &&
-      span_space && i_phase;
+  assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && span_space && i_phase;
   assign scan_pair = scan_left_r != WINDOW_FRAMES_W'(1);
   assign o_index_re = scan_issue;
   assign o_index_addr = scan_frame_r[INDEX_ADDR_W-1:0];
 
-  // Follow each index read to its entries. The written bits are taken with the read, which sees the
-  // index as of the same writes.
+  // Follow each index read to its entries. A row counts as written when it was written since reset
+  // and not since the event started. Both marks are taken with the read, which sees the index as of
+  // the same writes.
+  assign scan_slot = SLOT_W'(scan_frame_r) - SLOT_W'(first_row_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lookup_valid_r <= '0;
@@ -202,8 +225,9 @@ module tct_readout_reader
     lookup_pair_r <= {lookup_pair_r[INDEX_READ_LATENCY-2:0], scan_pair};
     lookup_written_r <= {
       lookup_written_r[INDEX_READ_LATENCY-2:0],
-      i_row_written[INDEX_ADDR_W'(scan_frame_r[INDEX_ADDR_W-1:0]+1'b1)],
-      i_row_written[scan_frame_r[INDEX_ADDR_W-1:0]]
+      i_row_written[INDEX_ADDR_W'(scan_frame_r[INDEX_ADDR_W-1:0]+1'b1)] &&
+          !rewritten_r[SLOT_W'(scan_slot+1'b1)],
+      i_row_written[scan_frame_r[INDEX_ADDR_W-1:0]] && !rewritten_r[scan_slot]
     };
     if (lookup_done) begin
       second_frame_r   <= lookup_frame + 1'b1;
@@ -225,7 +249,7 @@ module tct_readout_reader
   // A frame is available when its row was written since reset and its entry still holds its
   // tag. No frame comparison with the first frame written is made, because it would wrap after
   // 2^15 frames.
-  assign check_available = check_written && (check_entry.frame == check_frame) && !event_expired_r;
+  assign check_available = check_written && (check_entry.frame == check_frame);
   assign span_push = check_valid && check_available && (check_entry.count != '0);
   assign span_push_data = check_entry;
 
@@ -247,16 +271,16 @@ module tct_readout_reader
   assign span_pop_data = span_pop_bits;
   assign scan_done = (scan_left_r == '0) && (lookup_valid_r == '0) && !second_valid_r;
 
-  // Check every group against the writer as it is read. A row stays intact until the writer
-  // reaches the next frame of the same row. The RAM takes the row in the cycle after the request,
-  // before a write requested in that cycle lands, so the data returned is the row checked here.
-  assign distance = i_written_frame - current_frame_r;
-  assign row_intact = !distance[FRAME_W-1] && (distance < FRAME_W'(INDEX_FRAMES));
+  // Check every group against the writer as it is read. A row stays intact until the writer writes
+  // it again. The RAM takes the row in the cycle after the request, before a write requested in
+  // that cycle lands, so the data returned is the row checked here.
+  assign current_slot = SLOT_W'(current_frame_r) - SLOT_W'(first_row_r);
+  assign row_intact = !rewritten_r[current_slot];
   assign limit_hit = records_r == event_limit_r;
   assign word_step = (state_r == ST_BODY) && current_valid_r &&
       (limit_hit || (out_space && (group_loaded_r || i_phase)));
   assign fetch = word_step && !limit_hit && !group_loaded_r;
-  assign intact = !event_expired_r && (group_loaded_r || row_intact);
+  assign intact = group_loaded_r || row_intact;
   assign word_read = word_step && !limit_hit && intact;
   assign current_done = word_step && (limit_hit || !intact || (current_left_r == ROW_COUNT_W'(1)));
   assign span_pop = span_pop_valid && (!current_valid_r || current_done);
@@ -363,7 +387,6 @@ module tct_readout_reader
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       event_number_r <= '0;
-      event_expired_r <= 1'b0;
       event_lost_r <= 1'b0;
       event_trunc_r <= 1'b0;
       records_r <= '0;
@@ -375,14 +398,11 @@ module tct_readout_reader
       drop_pending_r <= (drop_pending_r && !start) || i_l1a_drop;
 
       if (start) begin
-        event_expired_r <= i_head_expired;
         event_lost_r <= i_head_expired;
         event_trunc_r <= 1'b0;
         records_r <= '0;
       end else begin
-        event_expired_r <= event_expired_r || expire_now;
-        if ((check_valid && !check_available) || (word_step && !limit_hit && !intact) ||
-            (event_expired_r && (scan_left_r != '0))) begin
+        if ((check_valid && !check_available) || (word_step && !limit_hit && !intact)) begin
           event_lost_r <= 1'b1;
         end
         if (word_step && limit_hit) begin
@@ -399,8 +419,6 @@ module tct_readout_reader
             WINDOW_FRAMES_W'(i_before) + WINDOW_FRAMES_W'(i_after) + 1'b1;
       end else if (scan_issue) begin
         scan_left_r <= scan_left_r - (scan_pair ? WINDOW_FRAMES_W'(2) : WINDOW_FRAMES_W'(1));
-      end else if (event_expired_r) begin
-        scan_left_r <= '0;
       end
 
       if (state_r != ST_MASK || (out_space && mask_last)) begin
@@ -544,7 +562,6 @@ module tct_readout_reader
   a_check_one :
   assert property (!(lookup_done && second_valid_r));
 
-  // No group is read once the writer has reached its row again
   // A group is fetched at its first word, so no word is taken from a group that was not read
   a_group_start :
   assert property (o_group_re |-> current_word_r[GROUP_OFFSET_W-1:0] == '0);

@@ -77,8 +77,9 @@
 # the followed row they follow each frame through the gather, rank and write
 # stages, keep the rank stage and the row written to hold records of their
 # own frame only, tie every index entry and span of the followed row to the
-# model's entry until the writer passes its frame, and follow every group read
-# in flight with the frame, first word and word count it was read for.
+# model's entry until the reader marks the row written again, and follow
+# every group read in flight with the frame, first word and word count it was
+# read for.
 #
 # in_order, complete: a_in_order and a_complete, each alone, bounded at 37
 # cycles, which fits the proof's time in CI. Two events with records need 40

@@ -312,8 +312,8 @@ module tct_readout_check
       .i_head_expired (head_expired),
       .o_pop          (pop),
       .i_l1a_drop     (drop),
-      .i_written_valid(written_valid),
-      .i_written_frame(written_frame),
+      .i_row_we       (row_we),
+      .i_row          (row),
       .i_row_written  (row_written),
       .i_before       (WINDOW_W'(RESET_BEFORE)),
       .i_after        (WINDOW_W'(RESET_AFTER)),
@@ -618,16 +618,15 @@ module tct_readout_check
       && (!walk_seen || walk_last <= current_offset)));
 
   // Invariants of the writer, the model ring and the reader's group reads for induction. A frame's
-  // row holds records of that frame only, until the writer passes it, and every group read in
-  // flight is followed by the frame, first word and word count it was read for.
+  // row holds records of that frame only, until the writer writes the row again, and every group
+  // read in flight is followed by the frame, first word and word count it was read for.
   logic                                      ranking;
   logic                                      write_busy;
   frame_t                                    rank_expected;
   logic   [FRAME_WORDS-1:0][ROW_COUNT_W-1:0] rank_prefix;
   logic   [ROW_COUNT_W-1:0]                  rank_total;
   logic                                      tracked_written;
-  frame_t                                    current_distance;
-  logic                                      current_intact;
+  logic                                      tracked_rewritten;
   frame_t [            2:0]                  group_frame_r;
   logic   [            2:0][            7:0] group_base_r;
   logic   [            2:0][            7:0] group_end_r;
@@ -658,6 +657,10 @@ module tct_readout_check
       request_valid_r
   ));
   assign tracked_written = u_writer.row_written_r[watch_frame_r[INDEX_ADDR_W-1:0]];
+
+  // The reader keeps one rewrite mark per row in this build
+  assign tracked_rewritten =
+      u_reader.rewritten_r[INDEX_ADDR_W'(watch_frame_r)-u_reader.first_row_r];
 
   always_comb begin
     logic [ROW_COUNT_W-1:0] count;
@@ -770,17 +773,16 @@ module tct_readout_check
   )));
 
   // An index read of the followed row returns the model's entry as it was at the read, and at
-  // most one write of the row lands before the entry is checked
+  // most one write of the row lands before the entry is checked. The reader has marked that write.
   function automatic logic snapshot_holds(input index_entry_t entry, input logic later);
     return u_ring.index_r == entry || (u_ring.index_r.frame == entry.frame + FRAME_W'(INDEX_FRAMES)
-        && u_writer.written_frame_r - u_ring.index_r.frame <= FRAME_W'(later));
+        && u_writer.written_frame_r - u_ring.index_r.frame <= FRAME_W'(later) && tracked_rewritten);
   endfunction
 
-  // A queued span of the followed row that the writer has not passed is the model's entry
+  // A queued span of the followed row is the model's entry until the reader marks the row rewritten
   function automatic logic span_holds(input index_entry_t entry);
     return entry.frame[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
-        || (tracked_written && (u_writer.written_frame_r - entry.frame) < FRAME_W'(EXPIRE_LAG + 3)
-        && (!intact_at(u_writer.written_frame_r, entry.frame) || u_ring.index_r == entry));
+        || (tracked_written && (tracked_rewritten || u_ring.index_r == entry));
   endfunction
 
   for (genvar stage = 0; stage < INDEX_READ_LATENCY; stage++) begin : g_index_hold
@@ -811,22 +813,19 @@ module tct_readout_check
   for (genvar slot = 0; slot < SPAN_DEPTH; slot++) begin : g_span_entry_hold
     a_hold_span_entry :
     assert property (@(posedge i_clk) !started_r || span_count <= 4'(slot)
-        || (span_entry[slot].count != '0 && (!reading || u_reader.event_expired_r
-        || span_holds(
+        || (span_entry[slot].count != '0 && (!reading || span_holds(
         span_entry[slot]
     ))));
   end
 
-  assign current_distance = u_writer.written_frame_r - u_reader.current_frame_r;
   assign current_end = 8'(u_reader.current_word_r) + 8'(u_reader.current_left_r);
-  assign current_intact = intact_at(u_writer.written_frame_r, u_reader.current_frame_r);
 
   a_hold_current_entry :
   assert property (@(posedge i_clk) !started_r || !u_reader.current_valid_r
       || ((u_reader.group_loaded_r == (u_reader.current_word_r[GROUP_OFFSET_W-1:0] != '0))
-      && u_reader.current_left_r != '0 && (u_reader.event_expired_r
-      || u_reader.current_frame_r[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
-      || (tracked_written && current_distance < FRAME_W'(EXPIRE_LAG + 3) && (!current_intact
+      && u_reader.current_left_r != '0 && (
+      u_reader.current_frame_r[INDEX_ADDR_W-1:0] != watch_frame_r[INDEX_ADDR_W-1:0]
+      || (tracked_written && (tracked_rewritten
       || (u_ring.index_r.frame == u_reader.current_frame_r
       && 8'(u_ring.index_r.count) == current_end))))));
 

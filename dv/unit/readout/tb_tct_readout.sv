@@ -1059,6 +1059,50 @@ module tb_tct_readout;
     report("row overwrite");
   endtask
 
+  // Stall an event over a lowered ALIGN_DELAY whose skip passes over the next frame of every
+  // window row. The writer's frame number jumps past the window by more than the index, but the
+  // rows are never written again, so the whole window must still be sent.
+  task automatic test_skipped_rows();
+    frame_t frame;
+    int lost_before;
+    ready_percent = 100;
+    heavy = 1'b1;
+    commit_align = 8;
+    commit_run(1, 1, 4095, LATENCY);
+    drain(20000);
+    lost_before = lost_events;
+
+    // Accept and stall the stream after the first record
+    frame = frame_t'(counter - LATENCY);
+    accept(frame, EXACT);
+    while (stream.size() < 2) step();
+    ready_percent = 0;
+
+    // Lower the delay once frame F + INDEX_FRAMES - 20 is released. The next release passes over
+    // 40 frames, among them F + INDEX_FRAMES - 1 to F + INDEX_FRAMES + 1.
+    while (next_release != frame_t'(frame + INDEX_FRAMES - 19)) step();
+    align = commit_align;
+    $display("skipped rows: accept for frame %0d, skip from release %0d at counter %0d", frame,
+             next_release, counter);
+    run_frames(20);
+    for (int k = -1; k <= 1; k++) begin
+      check(frame_available(written, frame_t'(frame + k)), $sformatf(
+            "skipped rows: frame %0d is not available by the rule", frame_t'(frame + k)));
+    end
+    ready_percent = 100;
+    drain(20000);
+    check(lost_events == lost_before, $sformatf(
+          "skipped rows: %0d events with DATA_LOST, expected none", lost_events - lost_before));
+
+    // Return to the usual settings, which pauses release for 40 frames
+    heavy = 1'b0;
+    commit_align = ALIGN;
+    commit(2, 2, 4095);
+    align = commit_align;
+    run_frames(ALIGN);
+    report("skipped rows");
+  endtask
+
   // Full frames in every row and the stream always ready: from its first record on, an event
   // leaves one word a cycle
   task automatic test_full_rate();
@@ -1392,6 +1436,7 @@ module tb_tct_readout;
     test_expired_fast();
     test_row_overwrite();
     test_long_stall();
+    test_skipped_rows();
     test_busy_obeyed();
     test_busy_switch("switch to a wider window", 2, 4095, 12, 4095);
     test_busy_switch("switch to a higher word limit", 12, 100, 12, 4095);

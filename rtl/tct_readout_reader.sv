@@ -181,7 +181,9 @@ module tct_readout_reader
 
   // Mark each row that the writer writes while the event is read. Its window was written before the
   // event started, so such a write replaces the window frame that the row held. The writer's frame
-  // number is no measure of this, because it also steps over frames that are never written.
+  // number is no measure of this, because it also steps over frames that are never written. A write
+  // in the start cycle is left unmarked, because every index read of the event comes later and sees
+  // it.
   assign write_offset = i_row - first_row_r;
 
   always_ff @(posedge i_clk) begin

@@ -1372,9 +1372,14 @@ Readout
 The record ring holds one row of ``ROW_WORDS`` words for each of the last
 ``INDEX_FRAMES`` frames written, frame ``F`` in row ``F mod INDEX_FRAMES``. The
 frame index holds the frame number and word count of every row. The records of
-frame ``F`` are written in one cycle, ``T_(F+30) + 9``, and can be read from the
-next cycle on, so the ring keeps the records of the last ``INDEX_FRAMES`` frames
-whatever their number. A frame whose ``F + 30`` is never released, because it was
+frame ``F`` are written in one cycle, nine cycles after its trigger word is
+formed, and can be read from the next cycle on, so the ring keeps the records of
+the last ``INDEX_FRAMES`` frames whatever their number. That cycle is
+``T_(F+30) + 9``, except after a lowering of ``ALIGN_DELAY`` by ``d < 30`` frames
+at ``C``. Frames ``C + d - 29`` to ``C`` are then written in cycle ``T_F + 69``,
+with ``T_F`` under the value with which each was released, and frame ``C + d + 1``
+is written one frame after frame ``C``. Writes stay in frame order, at most one
+per frame. A frame whose ``F + 30`` is never released, because it was
 never released itself or because a lowered ``ALIGN_DELAY`` passed over
 ``F + 30``, is never written, and a window frame that was never written is not
 available. The readout takes ``BEFORE``, ``AFTER`` and ``WORD_LIMIT`` from a

@@ -210,8 +210,8 @@ def block_switch(model, commit):
         later = [model.ring_frames[frame][2] for frame in model.written_order if frame > commit.frame]
         switch = min(later) if later else None
 
-    # Shift the model's write by the ring write delay, because the model writes a row in the release
-    # cycle of frame F + 30
+    # Shift the model's write by the ring write delay, because the model writes a row in the cycle in
+    # which its trigger word is formed
     return None if switch is None else switch + RING_WRITE_DELAY
 
 

@@ -18,7 +18,7 @@ HEADER_IDLE = (4, 5)
 # Cycles from the row write of frame F + AFTER, or from a later accept, to the header of a lone event
 HEADER_DELAY = 9
 
-# Cycle of the row write of frame F after the release of frame F + 30
+# Cycles from the forming of the trigger word of frame F to the row write of F
 RING_WRITE_DELAY = 9
 
 

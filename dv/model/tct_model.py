@@ -39,6 +39,12 @@ SLOW_START = 8
 HEADER_SLACK = 0
 WINDOW_MARGIN = 4
 
+# Cycles by which a row's rewrite must precede an event's start to lose the frame for certain, besides the
+# mask words during which the next event may already start, and by which it may follow the last read and
+# still reach it, because the reader checks the index ahead of its reads
+ROW_LOSS_MARGIN = HEADER_DELAY
+ROW_RISK_MARGIN = 16
+
 # Commit fields that change the window of an event
 READOUT_FIELDS = ("before", "after", "word_limit")
 
@@ -153,6 +159,7 @@ class Model:
         self.ring_frames = {}
         self.float_positions = {}
         self.written_order = []
+        self.deferred_writes = {}
         self.queue = []
         self.drops = []
         self.event_number = 0
@@ -358,6 +365,7 @@ class Model:
 
     # Release frames due in this phase 0
     def release(self, cycle):
+        self.write_deferred(cycle)
         frame = self.released_up_to
         delay = self.settings_for(frame, strict=True).align_delay
         target = self.counter - delay
@@ -422,7 +430,7 @@ class Model:
             self.evaluate(cycle, candidate)
 
         # Write the records of the frame 30 back
-        self.write_ring(cycle, frame - WORD_READY_FRAMES)
+        self.write_when_formed(cycle, frame - WORD_READY_FRAMES)
 
     # Clusters, singles and the trigger word of one frame
     def evaluate(self, cycle, frame, passed_over=False):
@@ -641,6 +649,57 @@ class Model:
         self.written_order.append(frame)
         self.ring_position += len(words)
 
+    def write_when_formed(self, cycle, frame):
+        """Write a frame with its trigger word, which a lowered ALIGN_DELAY leaves at T_F + 60 when it
+        releases F + 30 earlier"""
+        released = self.released.get(frame)
+        formed = cycle if released is None else released[0] + 2 * WORD_READY_FRAMES
+        if formed > cycle:
+            self.deferred_writes.setdefault(formed, []).append(frame)
+            return
+        self.write_ring(cycle, frame)
+
+    def write_deferred(self, cycle):
+        for frame in self.deferred_writes.pop(cycle, ()):
+            self.write_ring(cycle, frame)
+
+    def row_writes(self, frame):
+        """Write cycles of the later frames of the row of a frame, as (frame, cycle, valid)"""
+        index = self.build.index_frames
+        latest = self.written_order[-1] if self.written_order else frame
+        writes = []
+        for later in range(frame + index, latest + 1, index):
+            entry = self.ring_frames.get(later)
+            if entry is not None:
+                writes.append((later, entry[2], entry[3]))
+        return writes
+
+    def row_lost(self, frame, cycle):
+        """True when a later frame of the row was written early enough that no read of the event
+        starting in the cycle can find the frame in the index"""
+        margin = RING_WRITE_DELAY + ROW_LOSS_MARGIN + self.build.mask_words
+        return any(valid and written + margin < cycle for _, written, valid in self.row_writes(frame))
+
+    def row_at_risk(self, frame, end):
+        """True when a later frame of the row may be written before the last read of an event that ends in end"""
+        limit = end + ROW_RISK_MARGIN - RING_WRITE_DELAY
+        if any(written <= limit for _, written, _ in self.row_writes(frame)):
+            return True
+        if any(due <= limit and any((f - frame) % self.build.index_frames == 0 and f > frame for f in frames)
+               for due, frames in self.deferred_writes.items()):
+            return True
+
+        # Frames whose F + 30 is still to be released, at the lowest ALIGN_DELAY in force or committed, unless
+        # they were passed over themselves
+        index = self.build.index_frames
+        delay = min(self.settings_for(self.released_up_to, strict=True).align_delay,
+                    self.active_settings().align_delay)
+        highest = self.counter_at(limit) - delay - WORD_READY_FRAMES
+        first = max(frame + index, self.released_up_to - WORD_READY_FRAMES)
+        first += (frame - first) % index
+        return any(later >= self.released_up_to or later in self.released
+                   for later in range(first, highest + 1, index))
+
     # L1 accept queue
     def accept(self, cycle, frame16):
         if not self.synced:
@@ -708,7 +767,7 @@ class Model:
         exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):
             entry = self.ring_frames.get(f)
-            if entry is None:
+            if entry is None or (entry[3] and self.row_lost(f, cycle)):
                 accept.lost = accept.lost or f >= self.sync_frame
                 accept.unavailable = accept.unavailable or f >= self.sync_frame
                 continue
@@ -761,15 +820,20 @@ class Model:
     def check_overwrite(self, accept):
         """Mark an event lossy when the writer may reach its words before it is read"""
         b = self.build
-        # Count the writer's progress from the slow start, because written already covers the frames before it
+        # Bound the words written while the event is read from its slow start
         frames_per_event = accept.slow_end - accept.slow_start
         first = accept.frame - accept.settings.before
         if first in self.ring_frames:
             position = self.ring_frames[first][0]
-            written = len(self.written_order) - self.written_order.index(first)
             reach = self.ring_position + (8 + 2 * b.num_singles) * (frames_per_event // 2 + 2)
-            if reach - position >= b.ring_words or written + frames_per_event // 2 + 2 >= b.index_frames:
+            if reach - position >= b.ring_words:
                 accept.lossy = True
+
+        # Judge each window frame that the event could still find by the later frames of its row
+        window = range(first, accept.frame + accept.settings.after + 1)
+        if any(f in self.ring_frames and not self.row_lost(f, accept.fast_start)
+               and self.row_at_risk(f, accept.slow_end) for f in window):
+            accept.lossy = True
 
     def window_rule(self, accept, header=None, full_load_header=None):
         """Records that must arrive and the first that must be lost, by the bound of "Full load"
@@ -796,7 +860,7 @@ class Model:
             early_header = full_load_header - HEADER_DELAY
         for f in window:
             entry = self.ring_frames.get(f)
-            if entry is None or not entry[3]:
+            if entry is None or not entry[3] or self.row_lost(f, accept.fast_start):
                 break
             count = len(entry[1])
             if count == 0:

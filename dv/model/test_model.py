@@ -1162,3 +1162,132 @@ def test_full_load_window_rule_of_a_lone_event():
             assert accept.absent == words * (lost[0] + side + 1) - 1
         else:
             assert not accept.lossy and accept.absent is None and accept.keep == words * (2 * side + 1)
+
+
+# Row writes with the trigger words around a change of ALIGN_DELAY
+def run_realigned(build, delay, new_delay, accepts=(), before=0, after=0, led=False):
+    """Commit ALIGN_DELAY and the window after sync, then change ALIGN_DELAY at a second commit, and send
+    the accepts given as (counter frame, frame) in phase 1
+
+    Every link sends one record per frame seven frames ahead of its release, which the formal build's
+    buffer holds. The record is empty, or with led an LED pulse on the first hodoscope link up to frame
+    C + 100, whose source then drives bit 0 of every word from the second commit on.
+    """
+    first_commit = WORD_SYNC_FRAME + 72
+    access = counter_cycle(first_commit + COMMIT_HOLD + max(RESET_ALIGN_DELAY, delay) + 4, 1)
+    commit = counter_of(access) - delay + 1 + 72
+    latency = 8 if build == "formal" else RESET_LATENCY
+    stim = Stimulus(cycles=counter_cycle(commit + max(delay, new_delay) + 320))
+    stim.sync = [(WORD_SYNC_CYCLE, WORD_SYNC_FRAME)]
+    stim.apb = [Transfer(10, True, regs.ALIGN_DELAY, delay), Transfer(13, True, regs.LATENCY, latency),
+                Transfer(16, True, regs.RO_BEFORE, before), Transfer(19, True, regs.RO_AFTER, after),
+                Transfer(45, True, regs.COMMIT, 1), Transfer(access - 4, True, regs.ALIGN_DELAY, new_delay),
+                Transfer(access - 1, True, regs.COMMIT, 1)]
+    stim.l1a = [(counter_cycle(counter, 1), frame) for counter, frame in accepts]
+    if led:
+        stim.apb[4:4] = [Transfer(22, True, regs.CALIB_CTRL, 1), Transfer(25, True, regs.LED_THRESHOLD, 100),
+                         Transfer(28, True, regs.TRIG_MAP, 12), Transfer(31, True, regs.PRESCALE, 1)]
+        stim.apb.append(Transfer(access + 2, True, regs.CTRL, 1))
+
+    def release_delay(frame):
+        if frame <= first_commit:
+            return RESET_ALIGN_DELAY
+        return delay if frame <= commit else new_delay
+
+    for link in range(BUILDS[build].num_links):
+        stim.links.append((45, link, link_record(WORD_SYNC_FRAME, 3, 0, 0, WORD_SYNC_FRAME)))
+        free = 46
+        for frame in range(WORD_SYNC_FRAME, counter_of(stim.cycles) + 20):
+            cycle = max(free, counter_cycle(frame + release_delay(frame)) - 14)
+            if led and link == BUILDS[build].num_xlinks and frame <= commit + 100:
+                stim.links.append((cycle, link, link_record(frame, 2, 1, 0, 1000)))
+            else:
+                stim.links.append((cycle, link, link_record(frame, 1, 1, 0, 0)))
+            free = cycle + 1
+    stim.links.sort(key=lambda item: (item[0], item[1]))
+    model = run_model(build, stim, verbose=False)
+    assert [c.frame for c in model.commits] == [first_commit, commit]
+    return model, commit
+
+
+def spec_write_cycle(frame, delay, new_delay, commit):
+    """Row write of a frame released after the first commit, by "Readout", or None when it is never written"""
+    lowered = max(delay - new_delay, 0)
+    if commit < frame <= commit + lowered:
+        return None
+    release = counter_cycle(frame + (delay if frame <= commit else new_delay))
+    if commit < frame + 30 <= commit + lowered:
+        return None
+    if commit + lowered - 29 <= frame <= commit and lowered:
+        return release + 69
+    return counter_cycle(frame + 30 + (delay if frame + 30 <= commit else new_delay)) + 9
+
+
+def model_write_cycle(model, frame):
+    entry = model.ring_frames.get(frame)
+    return None if entry is None else entry[2] + readout.RING_WRITE_DELAY
+
+
+from build import COMMIT_HOLD  # noqa: E402
+
+
+@pytest.mark.parametrize("build, delay, new_delay", [
+    ("small", 48, 36), ("small", 48, 35), ("small", 48, 19), ("small", 48, 18), ("small", 36, 48),
+    ("small", 48, 48), ("formal", 81, 47)])
+def test_rows_written_with_their_words(build, delay, new_delay):
+    model, commit = run_realigned(build, delay, new_delay)
+    frames = range(commit - 60, commit + 90)
+    for frame in frames:
+        assert model_write_cycle(model, frame) == spec_write_cycle(frame, delay, new_delay, commit), frame
+
+    # Writes in frame order, at most one per frame
+    written = [(f, model_write_cycle(model, f)) for f in frames if f in model.ring_frames]
+    assert all(b[0] > a[0] and b[1] >= a[1] + 2 for a, b in zip(written, written[1:]))
+
+    # After a lowering by fewer than 30 frames, C + d + 1 follows C one frame later
+    lowered = delay - new_delay
+    if 0 < lowered < 30:
+        after = [f for f, _ in written if f > commit]
+        assert after[0] == commit + lowered + 1
+        assert model_write_cycle(model, after[0]) == model_write_cycle(model, commit) + 2
+        assert model_write_cycle(model, commit) == counter_cycle(commit + delay) + 69
+
+
+@pytest.mark.parametrize("new_delay", [36, 35])
+def test_accepts_wait_for_rows_written_after_a_lowering(new_delay):
+    # Accepts for C - 16 to C - 8 in counter frame F + 7, served once their own rows are written
+    first_commit = WORD_SYNC_FRAME + 72
+    access = counter_cycle(first_commit + COMMIT_HOLD + RESET_ALIGN_DELAY + 4, 1)
+    commit = counter_of(access) - RESET_ALIGN_DELAY + 1 + 72
+    accepts = [(frame + 7, frame) for frame in range(commit - 16, commit - 7)]
+    model, commit_seen = run_realigned("small", RESET_ALIGN_DELAY, new_delay, accepts)
+    assert commit_seen == commit
+    assert [event.frame for event in model.events] == [frame for _, frame in accepts]
+    for event in model.events:
+        write = spec_write_cycle(event.frame, RESET_ALIGN_DELAY, new_delay, commit)
+        assert write == counter_cycle(event.frame + RESET_ALIGN_DELAY) + 69
+        assert model.ready_cycle(event) - 1 + readout.RING_WRITE_DELAY == write
+        assert event.fast_start >= write - readout.RING_WRITE_DELAY + 1
+        assert not event.lost and not event.lossy
+
+
+@pytest.mark.parametrize("offset, counter, lost", [(-37, 91, True), (-36, 91, False)])
+def test_index_keeps_rows_whose_next_frames_are_never_written(offset, counter, lost):
+    # Formal build, ALIGN_DELAY lowered 81 to 47 and a window of three frames read after the jump
+    delay, new_delay = 81, 47
+    first_commit = WORD_SYNC_FRAME + 72
+    access = counter_cycle(first_commit + COMMIT_HOLD + delay + 4, 1)
+    commit = counter_of(access) - delay + 1 + 72
+    frame = commit + offset
+    model, _ = run_realigned("formal", delay, new_delay, [(commit + counter, frame)], before=1, after=1)
+    (event,) = model.events
+    index = BUILDS["formal"].index_frames
+    arrival = counter_cycle(commit + counter, 1)
+    for f in range(frame - 1, frame + 2):
+        rewrites = [spec_write_cycle(g, delay, new_delay, commit) for g in range(f + index, f + 12 * index, index)]
+        first = min(c for c in rewrites if c is not None)
+        assert (first < arrival) == (f == commit - 38)
+        assert first > event.slow_end + 16 or first < arrival
+    assert event.lost == lost and event.unavailable == lost and not event.lossy
+    assert spec_write_cycle(commit - 30, delay, new_delay, commit) == counter_cycle(commit + delay) + 9
+

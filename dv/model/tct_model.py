@@ -471,8 +471,10 @@ class Model:
                         records.append(single_record(i, top, bits, slot, frame, cluster.align_error))
                         break
 
-        # Pairs, multiplicity and calibration
+        # Pairs, multiplicity and calibration, without sources 12 to 16 when the clusters are never evaluated
         records += self.evaluate_units(frame, settings, halves, sources)
+        if passed_over:
+            sources[12:] = [0] * (len(sources) - 12)
         self.pending_records[frame] = [] if passed_over else records
 
         # Clear prescalers at every commit frame

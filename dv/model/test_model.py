@@ -1291,3 +1291,17 @@ def test_index_keeps_rows_whose_next_frames_are_never_written(offset, counter, l
     assert event.lost == lost and event.unavailable == lost and not event.lossy
     assert spec_write_cycle(commit - 30, delay, new_delay, commit) == counter_cycle(commit + delay) + 9
 
+
+def test_frames_without_evaluated_clusters_have_no_calibration_source():
+    # ALIGN_DELAY lowered 48 to 36, so frames C - 3 to C lose their F + 4 and are never evaluated. The
+    # pulses sent for frames up to about C + 20 arrive before the release of C and are dropped, so the
+    # words after the jump are checked from C + 24 on.
+    model, commit = run_realigned("small", RESET_ALIGN_DELAY, 36, led=True)
+    words = {frame: word for _, frame, word, _ in model.trig_words}
+    frames = list(range(commit - 16, commit + 1)) + list(range(commit + 24, commit + 44))
+    assert all(frame in words for frame in frames)
+    for frame in frames:
+        evaluated = frame <= commit - 4 or frame > commit + 12
+        assert words[frame] & 1 == int(evaluated), frame
+        if frame <= commit:
+            assert [word >> 55 for word in model.ring_frames[frame][1]] == ([0x0D5] if evaluated else [])

@@ -443,8 +443,9 @@ class Generator:
         self.link_words = []
         blocked = {self.sync_cycle}
         last_frame = self.counter_at(self.end_cycle) + 8
+        lead_min, lead_max = self.case.get("link_lead", (LEAD_MIN, LEAD_MAX))
         for link in range(b.num_links):
-            lead = self.rng.randint(LEAD_MIN, LEAD_MAX)
+            lead = self.rng.randint(lead_min, lead_max)
             sync_offset = self.rng.randrange(SYNC_EVERY)
             lead = self.link_leads.get(link, lead)
             cycle = RESET_PIN_DELAY
@@ -698,6 +699,16 @@ class Generator:
             self.log(f"trigger port enabled again from cycle {at}")
         if item.get("read_late"):
             self.read_word_counters(commit_frame, value)
+        if "accepts" in item:
+            self.realign_accepts(item["accepts"], commit_frame)
+
+    def realign_accepts(self, accepts, commit_frame):
+        """Accepts for the frames from C + first to C + last, each in phase 1 of counter frame F + after"""
+        first, last = accepts["frames"]
+        after = accepts.get("after", self.case["latency"])
+        for frame in range(commit_frame + first, commit_frame + last + 1):
+            self.l1a.append((self.cycle_of(frame + after, 1), frame & 0xFFFF))
+        self.log(f"accepts for frames {commit_frame + first} to {commit_frame + last} in counter frame F + {after}")
 
     def latency_at(self, frame):
         latency = 256
@@ -842,6 +853,8 @@ class Generator:
                 base = self.directed_reset(item, frame)
             elif kind == "calib_ties":
                 self.directed_ties(item, frame)
+            elif kind == "led":
+                self.directed_led(item, frame)
             elif not self.directed_unit(kind, item, frame) and not self.directed_link(kind, item, frame):
                 raise SystemExit(f"gen: unknown directed item {kind}")
 
@@ -960,6 +973,11 @@ class Generator:
         fill the row when the case enables the LED source"""
         self.directed_full_load({"per_half": item["per_half"], "frames": count}, first)
         for f in range(first, first + count):
+            self.aux.setdefault(f, {}).setdefault(self.build.num_xlinks, {})[0] = LED_AMPLITUDE
+
+    def directed_led(self, item, frame):
+        """An LED pulse on aux line 0 in every frame of a run of frames"""
+        for f in range(frame, frame + item["frames"]):
             self.aux.setdefault(f, {}).setdefault(self.build.num_xlinks, {})[0] = LED_AMPLITUDE
 
     def directed_accept_burst(self, item, frame):

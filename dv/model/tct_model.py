@@ -840,13 +840,13 @@ class Model:
     def window_rule(self, accept, header=None, full_load_header=None):
         """Records that must arrive and the first that must be lost, by the bound of "Full load"
 
-        Frame f is rewritten when frame f + INDEX_FRAMES is written, 2 * INDEX_FRAMES cycles after f.
-        Its last record leaves in the header cycle plus the records up to it, so frames are kept while
-        that stays ahead of the rewrite and the first frame behind it by more than the margin is lost.
-        Prediction stops at a frame near the bound, because the reader then skips words. A header cycle
-        seen in a run replaces the model's own estimate. When every window frame holds a full frame, the
-        header seen in a run is judged by the bound of "Full load" itself, which counts from the header
-        and allows HEADER_DELAY cycles before the rewrite.
+        Frame f is rewritten when a later frame of its row is written, which is taken as 2 * INDEX_FRAMES
+        cycles after f until the model has run that write. Its last record leaves in the header cycle plus
+        the records up to it, so frames are kept while that stays ahead of the rewrite and the first frame
+        behind it by more than the margin is lost. Prediction stops at a frame near the bound, because the
+        reader then skips words. A header cycle seen in a run replaces the model's own estimate. When every
+        window frame holds a full frame, the header seen in a run is judged by the bound of "Full load"
+        itself, which counts from the header and allows HEADER_DELAY cycles before the rewrite.
         """
         s = accept.settings
         read = 0
@@ -868,7 +868,8 @@ class Model:
             if count == 0:
                 continue
             read += count
-            rewrite = entry[2] + 2 * self.build.index_frames
+            later = self.row_writes(f)
+            rewrite = later[0][1] if later else entry[2] + 2 * self.build.index_frames
             if late_header + read + WINDOW_MARGIN <= rewrite:
                 keep += count
                 continue

@@ -1305,3 +1305,22 @@ def test_frames_without_evaluated_clusters_have_no_calibration_source():
         assert words[frame] & 1 == int(evaluated), frame
         if frame <= commit:
             assert [word >> 55 for word in model.ring_frames[frame][1]] == ([0x0D5] if evaluated else [])
+
+
+def test_full_load_window_rule_takes_the_rewrite_that_was_run():
+    # A lowering by 12 frames brings the rewrite of the window frame 24 cycles before 2 * INDEX_FRAMES
+    from tct_model import Accept, Model, Stimulus
+    small = BUILDS["small"]
+    words = small.full_frame_words
+    frame, write = 5000, 20000
+    rewrite = write + 2 * small.index_frames - 24
+    model = Model(small, Stimulus(100), verbose=False)
+    model.ring_frames = {frame: (0, [frame] * words, write, True),
+                         frame + small.index_frames: (0, [], rewrite, True)}
+    model.written_order = sorted(model.ring_frames)
+    for header, lost in ((rewrite - words - 4, False), (rewrite - words + 5, True)):
+        accept = Accept(frame, header - 9, fast_start=header)
+        accept.settings = readout_settings(1024, 8, 0, 0)
+        model.window_rule(accept, header)
+        assert accept.lost == lost and accept.lossy == lost
+        assert accept.absent == (words - 1 if lost else None)

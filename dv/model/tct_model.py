@@ -691,8 +691,8 @@ class Model:
                for due, frames in self.deferred_writes.items()):
             return True
 
-        # Frames whose F + 30 is still to be released, at the lowest ALIGN_DELAY in force or committed, unless
-        # they were passed over themselves
+        # Bound the frames whose F + 30 is still to be released by the lowest ALIGN_DELAY in force or
+        # committed, leaving out those that were passed over themselves
         index = self.build.index_frames
         delay = min(self.settings_for(self.released_up_to, strict=True).align_delay,
                     self.active_settings().align_delay)

@@ -1240,11 +1240,11 @@ def test_rows_written_with_their_words(build, delay, new_delay):
     for frame in frames:
         assert model_write_cycle(model, frame) == spec_write_cycle(frame, delay, new_delay, commit), frame
 
-    # Writes in frame order, at most one per frame
+    # Check that writes stay in frame order, at most one per frame
     written = [(f, model_write_cycle(model, f)) for f in frames if f in model.ring_frames]
     assert all(b[0] > a[0] and b[1] >= a[1] + 2 for a, b in zip(written, written[1:]))
 
-    # After a lowering by fewer than 30 frames, C + d + 1 follows C one frame later
+    # Check that C + d + 1 follows C one frame later after a lowering by fewer than 30 frames
     lowered = delay - new_delay
     if 0 < lowered < 30:
         after = [f for f, _ in written if f > commit]
@@ -1255,7 +1255,7 @@ def test_rows_written_with_their_words(build, delay, new_delay):
 
 @pytest.mark.parametrize("new_delay", [36, 35])
 def test_accepts_wait_for_rows_written_after_a_lowering(new_delay):
-    # Accepts for C - 16 to C - 8 in counter frame F + 7, served once their own rows are written
+    # Send accepts for C - 16 to C - 8 in counter frame F + 7, before their own rows are written
     first_commit = WORD_SYNC_FRAME + 72
     access = counter_cycle(first_commit + COMMIT_HOLD + RESET_ALIGN_DELAY + 4, 1)
     commit = counter_of(access) - RESET_ALIGN_DELAY + 1 + 72
@@ -1273,7 +1273,7 @@ def test_accepts_wait_for_rows_written_after_a_lowering(new_delay):
 
 @pytest.mark.parametrize("offset, counter, lost", [(-37, 91, True), (-36, 91, False)])
 def test_index_keeps_rows_whose_next_frames_are_never_written(offset, counter, lost):
-    # Formal build, ALIGN_DELAY lowered 81 to 47 and a window of three frames read after the jump
+    # Read a window of three frames after ALIGN_DELAY is lowered from 81 to 47 in the formal build
     delay, new_delay = 81, 47
     first_commit = WORD_SYNC_FRAME + 72
     access = counter_cycle(first_commit + COMMIT_HOLD + delay + 4, 1)
@@ -1293,7 +1293,7 @@ def test_index_keeps_rows_whose_next_frames_are_never_written(offset, counter, l
 
 
 def test_frames_without_evaluated_clusters_have_no_calibration_source():
-    # ALIGN_DELAY lowered 48 to 36, so frames C - 3 to C lose their F + 4 and are never evaluated. The
+    # Lower ALIGN_DELAY from 48 to 36, so frames C - 3 to C lose their F + 4 and are never evaluated. The
     # pulses sent for frames up to about C + 20 arrive before the release of C and are dropped, so the
     # words after the jump are checked from C + 24 on.
     model, commit = run_realigned("small", RESET_ALIGN_DELAY, 36, led=True)
@@ -1308,7 +1308,7 @@ def test_frames_without_evaluated_clusters_have_no_calibration_source():
 
 
 def test_full_load_window_rule_takes_the_rewrite_that_was_run():
-    # A lowering by 12 frames brings the rewrite of the window frame 24 cycles before 2 * INDEX_FRAMES
+    # Place the rewrite 24 cycles before 2 * INDEX_FRAMES, as a lowering by 12 frames does
     from tct_model import Accept, Model, Stimulus
     small = BUILDS["small"]
     words = small.full_frame_words

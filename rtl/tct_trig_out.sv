@@ -114,8 +114,6 @@ module tct_trig_out
   map_t                         map_r;
   prescale_t                    prescale_r;
   logic      [   LATENCY_W-1:0] latency_r;
-  logic      [   LATENCY_W-1:0] latency_prev_r;
-  frame_t                       latency_frame_r;
   map_t                         map_use;
   prescale_t                    prescale_use;
   logic      [   LATENCY_W-1:0] latency_use;
@@ -324,16 +322,12 @@ module tct_trig_out
       for (int bit_index = 0; bit_index < TRIG_BITS; bit_index++) begin
         map_r[bit_index] <= SRC_W'(SRC_NONE);
       end
-      prescale_r      <= '0;
-      latency_r       <= LATENCY_W'(256);
-      latency_prev_r  <= LATENCY_W'(256);
-      latency_frame_r <= '0;
+      prescale_r <= '0;
+      latency_r  <= LATENCY_W'(RESET_LATENCY);
     end else if (switch_now) begin
-      map_r           <= i_cfg.trig.map;
-      prescale_r      <= i_cfg.trig.prescale;
-      latency_r       <= i_cfg.run.latency;
-      latency_prev_r  <= latency_r;
-      latency_frame_r <= i_commit_frame;
+      map_r      <= i_cfg.trig.map;
+      prescale_r <= i_cfg.trig.prescale;
+      latency_r  <= i_cfg.run.latency;
     end
   end
 
@@ -407,11 +401,7 @@ module tct_trig_out
       .i_synced        (i_synced),
       .i_commit_pending(i_commit_pending),
       .i_commit_frame  (i_commit_frame),
-      .i_switched      (switched_r),
       .i_new_latency   (i_cfg.run.latency),
-      .i_latency       (latency_r),
-      .i_latency_prev  (latency_prev_r),
-      .i_latency_frame (latency_frame_r),
       .i_fin_valid     (fin_valid_r),
       .i_fin_late      (fin_late_r),
       .i_fin_frame     (fin_frame_r),

@@ -10,11 +10,7 @@ module tct_trig_ring
     input  logic                   i_synced,
     input  logic                   i_commit_pending,
     input  frame_t                 i_commit_frame,
-    input  logic                   i_switched,
     input  logic   [LATENCY_W-1:0] i_new_latency,
-    input  logic   [LATENCY_W-1:0] i_latency,
-    input  logic   [LATENCY_W-1:0] i_latency_prev,
-    input  frame_t                 i_latency_frame,
     input  logic                   i_fin_valid,
     input  logic                   i_fin_late,
     input  frame_t                 i_fin_frame,
@@ -29,57 +25,82 @@ module tct_trig_ring
   localparam int TAG_W = FRAME_W - RING_W;
   localparam int ENTRY_W = TAG_W + TRIG_BITS;
   localparam int READ_AHEAD = 2;
+  localparam int POP_AHEAD = READ_AHEAD + 1;
+
+  // A LATENCY generation waits from its request until the read due at C + LATENCY, fewer than
+  // LATENCY_MAX + COMMIT_LEAD frames later, and requests are at least COMMIT_SPACING frames apart
+  // because PENDING holds until the release of C + 32. This many waiting generations therefore
+  // cover every commit sequence.
+  localparam int COMMIT_SPACING = COMMIT_LEAD + COMMIT_HOLD + 1;
+  localparam int WAITING = 1 + (LATENCY_MAX + COMMIT_LEAD - 1) / COMMIT_SPACING;
+
+  typedef frame_t [WAITING-1:0] waiting_t;
 
   function automatic logic frame_after(input frame_t frame, input frame_t target);
     return frame_reached(frame, target) && (frame != target);
   endfunction
 
   // Ring
-  logic                          ring_we;
-  frame_t                        ring_wframe;
-  logic   [       TRIG_BITS-1:0] ring_wword;
-  logic                          ring_re;
-  logic   [          RING_W-1:0] ring_raddr;
-  logic   [         ENTRY_W-1:0] ring_rdata;
-  logic   [TRIG_RING_FRAMES-1:0] ring_written_r;
+  logic                            ring_we;
+  frame_t                          ring_wframe;
+  logic     [       TRIG_BITS-1:0] ring_wword;
+  logic                            ring_re;
+  logic     [          RING_W-1:0] ring_raddr;
+  logic     [         ENTRY_W-1:0] ring_rdata;
+  logic     [TRIG_RING_FRAMES-1:0] ring_written_r;
+
+  // Generation in force and the generations waiting for their C + LATENCY, oldest first
+  frame_t                          read_offset_r;
+  frame_t                          limit_r;
+  logic     [         WAITING-1:0] wait_valid_r;
+  waiting_t                        wait_first_r;
+  waiting_t                        wait_reach_r;
+  waiting_t                        wait_offset_r;
+  waiting_t                        wait_end_r;
+  logic     [         WAITING-1:0] wait_last;
+  logic     [         WAITING-1:0] wait_shifted;
+
+  // Generation of the pending commit
+  logic                            new_open_r;
+  logic                            new_ready_r;
+  logic                            new_done_r;
+  frame_t                          new_reach_r;
+  frame_t                          new_offset_r;
+  frame_t                          new_limit_r;
+  logic     [         WAITING-1:0] keep_r;
+  logic     [         WAITING-1:0] place;
+  logic                            insert;
+  logic                            insert_reached;
+
+  // Move to the next generation
+  frame_t                          pop_ahead_r;
+  frame_t                          pop_limit_r;
+  logic                            pop;
 
   // Read scheduling
-  logic   [       LATENCY_W-1:0] read_latency;
-  logic   [       LATENCY_W-1:0] read_latency_prev;
-  logic                          read_pending;
-  logic                          read_steady;
-  frame_t                        read_first_frame;
-  frame_t                        read_new;
-  frame_t                        read_old;
-  logic                          read_is_new;
-  logic                          read_new_reached;
-  logic                          latency_settled_r;
-  frame_t                        read_frame;
-  frame_t                        check_new;
-  frame_t                        check_old;
-  logic                          check_is_new;
-  frame_t                        check_frame;
-  logic                          check_due;
-  logic                          read_still_due;
+  frame_t                          read_frame;
+  logic                            read_due;
+  frame_t                          load_due_r;
+  logic                            superseded;
 
   // Reads in flight
-  logic                          read_issued_r;
-  logic                          read_wait_r;
-  logic                          read_pending_r;
-  frame_t                        read_frame_r;
-  logic                          read_written_r;
-  frame_t                        load_frame_r;
-  logic                          load_written_r;
-  logic                          passed_hit_r;
-  logic   [       TRIG_BITS-1:0] passed_word_r;
+  logic                            read_issued_r;
+  logic                            read_wait_r;
+  logic                            read_pending_r;
+  frame_t                          read_frame_r;
+  logic                            read_written_r;
+  frame_t                          load_frame_r;
+  logic                            load_written_r;
+  logic                            passed_hit_r;
+  logic     [       TRIG_BITS-1:0] passed_word_r;
 
   // On-time load
-  logic                          bypass_hit;
-  logic                          array_hit;
-  logic                          ring_hit;
-  logic                          ontime_load;
-  logic                          sent_any_r;
-  frame_t                        sent_last_r;
+  logic                            bypass_hit;
+  logic                            array_hit;
+  logic                            ring_hit;
+  logic                            ontime_load;
+  logic                            sent_any_r;
+  frame_t                          sent_last_r;
 
   // Write on-time words in phase 1, because phase 0 reads. The unit finalizes every word in
   // phase 0, so a word is written in the cycle after it.
@@ -97,33 +118,110 @@ module tct_trig_ring
     end
   end
 
-  // Pick the frame that is due two frames ahead, under the latency of its own frame, because the
-  // ring returns its data in the third cycle. The pending latency already counts before the
-  // switch, so that a lowered latency takes over at counter frame C + LATENCY whatever the
-  // finalize timing.
-  assign read_pending = i_commit_pending && !i_switched;
-  assign read_steady = latency_settled_r && !read_pending;
-  assign read_latency = read_pending ? i_new_latency : i_latency;
-  assign read_latency_prev = read_pending ? i_latency : i_latency_prev;
-  assign read_first_frame = read_pending ? i_commit_frame : i_latency_frame;
-  assign read_new = i_frame + FRAME_W'(READ_AHEAD) - FRAME_W'(read_latency);
-  assign read_old = i_frame + FRAME_W'(READ_AHEAD) - FRAME_W'(read_latency_prev);
-  assign read_new_reached = frame_reached(read_new, read_first_frame);
-  assign read_is_new = read_steady || read_new_reached;
-  assign read_frame = read_is_new ? read_new : read_old;
-  assign ring_re = i_synced && !i_phase && (read_is_new || !frame_reached(
-      read_old, read_first_frame
-  ));
+  // Take the pending commit's generation once its request is seen. The commit frame and the
+  // shadow LATENCY hold while the commit is pending.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_open_r  <= 1'b0;
+      new_ready_r <= 1'b0;
+      new_done_r  <= 1'b0;
+    end else begin
+      new_open_r  <= i_commit_pending;
+      new_ready_r <= i_commit_pending && new_open_r;
+      new_done_r  <= i_commit_pending && (new_done_r || insert);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    new_reach_r  <= i_commit_frame + FRAME_W'(i_new_latency);
+    new_offset_r <= FRAME_W'(i_new_latency) - FRAME_W'(READ_AHEAD);
+    new_limit_r  <= i_commit_frame + read_offset_r;
+    pop_ahead_r  <= i_frame + FRAME_W'(POP_AHEAD);
+    load_due_r   <= i_frame + FRAME_W'(1);
+    for (int index = 0; index < WAITING; index++) begin
+      keep_r[index] <= wait_valid_r[index] && frame_after(new_reach_r, wait_reach_r[index]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pop_limit_r <= wait_end_r[0] + wait_offset_r[0];
+  end
+
+  // Change the queue in phase 1 only, so that the limit is ready for the read in phase 0. The
+  // oldest waiting generation takes over when the next read is due at its C + LATENCY, and a new
+  // generation drops every waiting one that would take over no earlier. A generation's frames end
+  // at the C of the next commit, even when that commit's generation is dropped.
+  assign pop = i_phase && wait_valid_r[0] && frame_reached(pop_ahead_r, wait_reach_r[0]);
+  assign insert = i_phase && new_ready_r && !new_done_r && !pop;
+  assign insert_reached = frame_reached(pop_ahead_r, new_reach_r);
+
+  always_comb begin
+    for (int index = 0; index < WAITING; index++) begin
+      place[index] = ((index == 0) || keep_r[index-1]) && (!keep_r[index] || (index == WAITING - 1));
+      wait_last[index] = wait_valid_r[index] && ((index == WAITING - 1) || !wait_valid_r[index+1]);
+    end
+    wait_shifted = '0;
+    for (int index = 0; index < WAITING - 1; index++) begin
+      wait_shifted[index] = wait_valid_r[index+1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_offset_r <= FRAME_W'(RESET_LATENCY - READ_AHEAD);
+      wait_valid_r  <= '0;
+    end else if (pop) begin
+      read_offset_r <= wait_offset_r[0];
+      wait_valid_r  <= wait_shifted;
+    end else if (insert && place[0] && insert_reached) begin
+      read_offset_r <= new_offset_r;
+      wait_valid_r  <= '0;
+    end else if (insert) begin
+      wait_valid_r <= keep_r | place;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      limit_r <= pop_limit_r;
+      for (int index = 0; index < WAITING - 1; index++) begin
+        wait_first_r[index]  <= wait_first_r[index+1];
+        wait_reach_r[index]  <= wait_reach_r[index+1];
+        wait_offset_r[index] <= wait_offset_r[index+1];
+        wait_end_r[index]    <= wait_end_r[index+1];
+      end
+    end else if (insert) begin
+      if (!wait_valid_r[0]) begin
+        limit_r <= new_limit_r;
+      end
+      for (int index = 0; index < WAITING; index++) begin
+        if (keep_r[index] && wait_last[index]) begin
+          wait_end_r[index] <= i_commit_frame;
+        end
+        if (place[index]) begin
+          wait_first_r[index]  <= i_commit_frame;
+          wait_reach_r[index]  <= new_reach_r;
+          wait_offset_r[index] <= new_offset_r;
+        end
+      end
+    end
+  end
+
+  // Read the frame due two frames ahead under the generation in force, because the ring returns
+  // its data in the third cycle. A frame at or after the first frame of the next generation is
+  // due only under that generation.
+  assign read_frame = i_frame - read_offset_r;
+  assign read_due = !wait_valid_r[0] || !frame_reached(i_frame, limit_r);
+  assign ring_re = i_synced && !i_phase && read_due;
   assign ring_raddr = read_frame[RING_W-1:0];
 
-  // Pick the frame again one frame later and drop the read when it differs. Only a commit requested
-  // in between changes the pick, and then the frame due under the new latency has no word yet.
-  assign check_new = read_new - FRAME_W'(1);
-  assign check_old = read_old - FRAME_W'(1);
-  assign check_is_new = read_steady || frame_reached(check_new, read_first_frame);
-  assign check_frame = check_is_new ? check_new : check_old;
-  assign check_due = check_is_new || !frame_reached(check_old, read_first_frame);
-  assign read_still_due = check_due && (check_frame == read_frame_r);
+  // Drop a word that the pending commit's generation has taken over, for the reads issued before
+  // that generation joined the queue
+  assign superseded = new_open_r && frame_reached(
+      load_due_r, new_reach_r
+  ) && !frame_reached(
+      load_frame_r, i_commit_frame
+  );
 
   tct_ram_1p #(
       .DEPTH(TRIG_RING_FRAMES),
@@ -138,18 +236,6 @@ module tct_trig_ring
       .o_rdata(ring_rdata)
   );
 
-  // Hold the new latency once its first frame is read, because the frame comparison with C wraps
-  // after 2^15 frames and would fall back to the old latency
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      latency_settled_r <= 1'b1;
-    end else if (read_pending) begin
-      latency_settled_r <= 1'b0;
-    end else if (i_synced && !i_phase && read_new_reached) begin
-      latency_settled_r <= 1'b1;
-    end
-  end
-
   // Follow each read to its data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,7 +248,7 @@ module tct_trig_ring
     end else begin
       read_issued_r  <= ring_re;
       read_wait_r    <= read_issued_r;
-      read_pending_r <= read_wait_r && read_still_due;
+      read_pending_r <= read_wait_r;
       if (ring_re) begin
         read_written_r <= ring_written_r[ring_raddr];
       end
@@ -193,7 +279,8 @@ module tct_trig_ring
   assign array_hit = load_written_r && (ring_rdata[ENTRY_W-1:TRIG_BITS] ==
       load_frame_r[FRAME_W-1:RING_W]);
   assign ring_hit = passed_hit_r || array_hit;
-  assign ontime_load = read_pending_r && (bypass_hit || ring_hit) && (!sent_any_r || frame_after(
+  assign ontime_load = read_pending_r && (bypass_hit || ring_hit) && !superseded && (!sent_any_r
+      || frame_after(
       load_frame_r, sent_last_r
   ));
 
@@ -240,6 +327,37 @@ module tct_trig_ring
   // Reads come in phase 0 and their data in phase 1
   a_read_data_phase :
   assert property (read_pending_r |-> i_phase);
+
+  // At most one read per counter frame
+  a_one_read_per_frame :
+  assert property (ring_re |-> !i_phase);
+
+  // No generation is lost. The queue holds the waiting generations oldest first, in commit order
+  // and in the order in which they take over.
+  a_generation_kept :
+  assert property (insert |-> !keep_r[WAITING-1]);
+
+  a_waiting_prefix :
+  assert property ((wait_valid_r & (wait_valid_r + 1'b1)) == '0);
+
+  for (genvar index = 1; index < WAITING; index++) begin : g_wait_order
+    a_waiting_order :
+    assert property (wait_valid_r[index] |-> frame_after(
+        wait_first_r[index], wait_first_r[index-1]
+    ) && frame_after(
+        wait_reach_r[index], wait_reach_r[index-1]
+    ));
+  end
+
+  // A pending commit's generation joins the queue within a frame per waiting generation
+  a_generation_joins :
+  assert property (new_ready_r && !new_done_r |-> ##[0:2*WAITING+2] (insert || !i_commit_pending));
+
+  // Outside a pending commit the generation in force is the newest one reached
+  a_newest_reached :
+  assert property (!i_phase && !new_open_r && wait_valid_r[0] |-> !frame_reached(
+      i_frame + FRAME_W'(READ_AHEAD), wait_reach_r[0]
+  ));
 `endif
 
 endmodule

@@ -76,7 +76,8 @@ module tct_trig_out_check
   logic                          first_cycle;
   elapsed_t                      span;
   logic                          switch_done;
-  elapsed_t                      settle_at;
+  logic                          read_switched;
+  logic                          queued;
   frame_t                        written_last;
   logic                          word_sent;
   ring_words_t                   ring_words;
@@ -229,8 +230,8 @@ module tct_trig_out_check
   assign first_cycle = (elapsed_r == '0) && !phase_r;
   assign span = elapsed_r - ELAPSED_W'(align_delay_r) - ELAPSED_W'(!phase_r);
   assign switch_done = released_any_r && (span >= ELAPSED_W'(WORD_READY_FRAMES));
-  assign settle_at = (ELAPSED_W'(latency_r) > ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN + 2))
-      ? ELAPSED_W'(latency_r) - ELAPSED_W'(2) : ELAPSED_W'(align_delay_r) + ELAPSED_W'(LATE_MARGIN);
+  assign read_switched = (elapsed_r + ELAPSED_W'(2) >= ELAPSED_W'(latency_r)) || elapsed_r >= ELAPSED_W'(254);
+  assign queued = elapsed_r >= ELAPSED_W'(2) && !read_switched;
   assign written_last = last_rel_r - FRAME_W'(WORD_READY_FRAMES) - FRAME_W'(phase_r);
   assign read_slot = u_dut.u_ring.read_frame_r[RING_W-1:0];
   assign read_tag = u_dut.u_ring.read_frame_r[FRAME_W-1:RING_W];
@@ -259,8 +260,7 @@ module tct_trig_out_check
   // Check that the first cycle after reset starts from the reset values
   a_reset_values :
   assert property (@(posedge i_clk) !started_r || !first_cycle || (u_dut.ptr_r == '0
-      && !u_dut.switched_r && !u_dut.switch_armed_r && u_dut.latency_r == LATENCY_RESET
-      && u_dut.latency_prev_r == LATENCY_RESET));
+      && !u_dut.switched_r && !u_dut.switch_armed_r && u_dut.latency_r == LATENCY_RESET));
 
   // Check the finalize pointer and the gather window
   a_started :
@@ -339,9 +339,34 @@ module tct_trig_out_check
 
   a_latency :
   assert property (@(posedge i_clk) !started_r || first_cycle || (switch_done
-      ? (u_dut.latency_r == latency_r && u_dut.latency_prev_r == LATENCY_RESET
-      && u_dut.latency_frame_r == sync_frame_r)
-      : (u_dut.latency_r == LATENCY_RESET && u_dut.latency_prev_r == LATENCY_RESET)));
+      ? u_dut.latency_r == latency_r : u_dut.latency_r == LATENCY_RESET));
+
+`ifdef TCT_PROOF_WORD
+  // Check the LATENCY generations of the ring. The commit's generation is taken in the fourth
+  // cycle and waits until the read due at S + LATENCY, unless that read comes first.
+  a_generation_request :
+  assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.new_open_r == (!first_cycle
+      && (pending_r || (span == ELAPSED_W'(COMMIT_HOLD) && phase_r)))
+      && u_dut.u_ring.new_ready_r == (u_dut.u_ring.new_open_r && elapsed_r != '0)
+      && u_dut.u_ring.new_done_r == (u_dut.u_ring.new_open_r && elapsed_r >= ELAPSED_W'(2))));
+
+  // The ring computes these from its inputs and the counter one cycle ahead of their use
+  a_generation_inputs :
+  assert property (@(posedge i_clk) !started_r || first_cycle || (u_dut.u_ring.pop_ahead_r
+      == counter_r + FRAME_W'(phase_r ? 3 : 2) && u_dut.u_ring.load_due_r == counter_r
+      + FRAME_W'(phase_r) && u_dut.u_ring.new_reach_r == sync_frame_r + FRAME_W'(latency_r)
+      && u_dut.u_ring.new_offset_r == FRAME_W'(latency_r) - FRAME_W'(2) && u_dut.u_ring.keep_r == '0
+      && (elapsed_r >= ELAPSED_W'(2) || u_dut.u_ring.new_limit_r == sync_frame_r
+      + FRAME_W'(LATENCY_RESET) - FRAME_W'(2))));
+
+  a_generations :
+  assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.read_offset_r == (read_switched
+      ? FRAME_W'(latency_r) - FRAME_W'(2) : FRAME_W'(LATENCY_RESET) - FRAME_W'(2))
+      && u_dut.u_ring.wait_valid_r[0] == queued && (!queued || (u_dut.u_ring.wait_first_r[0]
+      == sync_frame_r && u_dut.u_ring.wait_reach_r[0] == sync_frame_r + FRAME_W'(latency_r)
+      && u_dut.u_ring.wait_offset_r[0] == FRAME_W'(latency_r) - FRAME_W'(2)
+      && u_dut.u_ring.limit_r == sync_frame_r + FRAME_W'(LATENCY_RESET) - FRAME_W'(2)))));
+`endif
 
 `ifdef TCT_PROOF_WORD
   // Check the finalized word and the late path
@@ -360,10 +385,6 @@ module tct_trig_out_check
   assert property (@(posedge i_clk) !started_r || (u_dut.u_ring.read_issued_r == phase_r
       && u_dut.u_ring.read_wait_r == (!phase_r && !first_cycle)
       && u_dut.u_ring.read_pending_r == (phase_r && elapsed_r != '0)));
-
-  a_settled :
-  assert property (@(posedge i_clk) !started_r || u_dut.u_ring.latency_settled_r == (first_cycle
-      || elapsed_r > settle_at || (elapsed_r == settle_at && phase_r)));
 
   a_read_frame :
   assert property (@(posedge i_clk) !started_r || first_cycle || u_dut.u_ring.read_frame_r

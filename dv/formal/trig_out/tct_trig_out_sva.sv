@@ -21,22 +21,22 @@ module tct_trig_out_sva
   localparam int LATE_MARGIN = WORD_READY_FRAMES + 1;
   localparam int SPAN = 2 * (LATENCY_MAX + ALIGN_DELAY_MAX + LATE_MARGIN + 1);
 
-  localparam logic [LATENCY_W-1:0] LATENCY_RESET = LATENCY_W'(256);
+  // A word leaves within SPAN / 2 frames of its frame, and commits are at least this many frames
+  // apart, so the changes of this many commits cover every word still to leave
+  localparam int COMMIT_SPACING = COMMIT_LEAD + COMMIT_HOLD + 1;
+  localparam int HISTORY = 2 + (SPAN / 2) / COMMIT_SPACING;
 
   logic                   sent_any_r;
   frame_t                 sent_last_r;
   frame_t                 since_sent;
   logic                   pending_r;
-  logic   [LATENCY_W-1:0] latency_r;
-  logic   [LATENCY_W-1:0] latency_prev_r;
-  frame_t                 latency_frame_r;
   logic                   switching;
-  logic   [LATENCY_W-1:0] latency_now;
-  logic   [LATENCY_W-1:0] latency_prev_now;
-  frame_t                 latency_frame_now;
-  frame_t                 since_change;
+  logic   [  HISTORY-1:0] change_valid_r;
+  logic   [  HISTORY-1:0] change_settled_r;
+  frame_t                 change_first_r   [HISTORY];
+  logic   [LATENCY_W-1:0] change_latency_r [HISTORY];
+  logic   [LATENCY_W-1:0] base_latency_r;
   logic   [LATENCY_W-1:0] word_latency;
-  logic                   settled_r;
 
   default clocking @(posedge i_clk);
   endclocking
@@ -58,43 +58,67 @@ module tct_trig_out_sva
 
   assign since_sent = o_trig_frame - sent_last_r;
 
-  // Follow the latency of each frame, the new value from frame C on
+  // Keep the LATENCY of the last commits, newest first, each for the frames from its C on. A
+  // change is settled once a word of its C or later has left, because words leave in frame order
+  // and every later word then takes it or a newer one.
+  assign switching  = pending_r && !i_commit_pending;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
-      latency_r <= LATENCY_RESET;
-      latency_prev_r <= LATENCY_RESET;
-      latency_frame_r <= '0;
+      change_valid_r <= '0;
+      change_settled_r <= '0;
+      base_latency_r <= LATENCY_W'(RESET_LATENCY);
     end else begin
       pending_r <= i_commit_pending;
-      if (pending_r && !i_commit_pending) begin
-        latency_r <= i_cfg.run.latency;
-        latency_prev_r <= latency_r;
-        latency_frame_r <= i_commit_frame;
+      for (int index = 0; index < HISTORY; index++) begin
+        if (out_valid_r && change_valid_r[index] && frame_reached(
+                o_trig_frame, change_first_r[index]
+            )) begin
+          change_settled_r[index] <= 1'b1;
+        end
+      end
+      if (switching) begin
+        if (change_valid_r[HISTORY-1]) begin
+          base_latency_r <= change_latency_r[HISTORY-1];
+        end
+        change_valid_r   <= {change_valid_r[HISTORY-2:0], 1'b1};
+        change_settled_r <= {change_settled_r[HISTORY-2:0], 1'b0};
       end
     end
   end
 
-  // Take the new value already in the cycle in which PENDING falls, because the checks resume in
-  // that cycle and the first word under the new latency can leave in it
-  assign switching = pending_r && !i_commit_pending;
-  assign latency_now = switching ? i_cfg.run.latency : latency_r;
-  assign latency_prev_now = switching ? latency_r : latency_prev_r;
-  assign latency_frame_now = switching ? i_commit_frame : latency_frame_r;
-  assign since_change = o_trig_frame - latency_frame_now;
-  assign word_latency = (settled_r || !since_change[FRAME_W-1]) ? latency_now : latency_prev_now;
-
-  // Hold the new latency once a word of frame C or later has left, because words leave in frame
-  // order and the comparison with C wraps after 2^15 frames
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settled_r <= 1'b1;
-    end else if (i_commit_pending) begin
-      settled_r <= 1'b0;
-    end else if (out_valid_r && !since_change[FRAME_W-1]) begin
-      settled_r <= 1'b1;
+    if (switching) begin
+      change_first_r[0]   <= i_commit_frame;
+      change_latency_r[0] <= i_cfg.run.latency;
+      for (int index = 1; index < HISTORY; index++) begin
+        change_first_r[index]   <= change_first_r[index-1];
+        change_latency_r[index] <= change_latency_r[index-1];
+      end
     end
   end
+
+  // Take the newest change at or before the word's frame, and stop at a settled one
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    word_latency = base_latency_r;
+    for (int index = 0; index < HISTORY; index++) begin
+      if (!found && change_valid_r[index] && (change_settled_r[index] || frame_reached(
+              o_trig_frame, change_first_r[index]
+          ))) begin
+        word_latency = change_latency_r[index];
+        found = 1'b1;
+      end
+    end
+  end
+
+  // A change leaves the history only when a newer one is settled
+  a_history_kept :
+  assert property (disable iff ($sampled(
+      !i_rst_n
+  )) switching && change_valid_r[HISTORY-1] |-> |change_settled_r[HISTORY-2:0]);
 
   // Words leave in frame order, so each at most once
   a_word_once :

@@ -36,7 +36,7 @@
 # proved. window proves the gather slot rule for a free slot, so for every slot.
 # lemma takes that rule at the two slots that the unit reads next and proves that they
 # hold their frames. word takes that and proves the property with the invariants of
-# the finalize path, the ring, the read schedule and the latency hold. Every task also
+# the finalize path, the ring, the read schedule and the LATENCY generations. Every task also
 # proves the invariants of the timebase model, the pointer and the commit switch.
 #
 # The cover task (depth 84) reaches a word leaving on time, a late word, a delivery from each

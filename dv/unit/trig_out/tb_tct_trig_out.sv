@@ -87,10 +87,7 @@ module tb_tct_trig_out;
   mc_in_t mc_queue[longint];
   sources_t frame_sources[frame_t];
   logic released[frame_t];
-  word_t expected[longint];
-  frame_t drop_frame = '0;
-  int drop_by = 0;
-  logic ambiguous[longint];
+  word_t expected[longint][$];
   logic commit_request = 1'b0;
   cfg_trig_t commit_trig;
   int commit_latency = 256;
@@ -121,6 +118,7 @@ module tb_tct_trig_out;
   logic exit_late[frame_t];
   frame_t exit_counter[frame_t];
   logic exit_phase[frame_t];
+  logic disabled[int];
 
   // Late, sent, a gap in the map, other units and the last raw scaler
   logic [APB_ADDR_W-1:0] mon_addr_list[6] = '{
@@ -217,18 +215,7 @@ module tb_tct_trig_out;
   endfunction
 
   function automatic void add_expected(longint leave, word_t word);
-    if (expected.exists(leave)) begin
-      ambiguous[leave] = 1'b1;
-    end
-    expected[leave] = word;
-  endfunction
-
-  // An on-time word of a frame before C is dropped when a lowered latency makes it due at or
-  // after counter frame C + LATENCY
-  function automatic bit superseded(frame_t frame);
-    int distance;
-    distance = int'(frame_t'(drop_frame - frame));
-    return drop_by > 0 && distance > 0 && distance < 32768 && drop_by >= distance;
+    expected[leave].push_back(word);
   endfunction
 
   // Release frame X: singles of X-4 are scheduled and the word of X-30 is finalized
@@ -282,6 +269,7 @@ module tb_tct_trig_out;
           model.finalize(frame_sources.exists(final_frame) ? frame_sources[final_frame] : '0);
       source_expect.push_back(frame_sources.exists(final_frame) ? frame_sources[final_frame] : '0);
       word.late = model.latency < int'(align_delay) + WORD_READY_FRAMES + 1;
+      word.latency = model.latency;
       if (word.late) begin
         leave = cycle + 3;
       end else begin
@@ -314,6 +302,7 @@ module tb_tct_trig_out;
       word.word  = model.finalize(frame_sources.exists(frame) ? frame_sources[frame] : '0);
       source_expect.push_back(frame_sources.exists(frame) ? frame_sources[frame] : '0);
       word.late = 1'b0;
+      word.latency = model.latency;
       add_expected(cycle + 2 * (int'(frame_t'(frame + model.latency - counter))), word);
       released.delete(frame);
       catch_up_words++;
@@ -377,9 +366,8 @@ module tb_tct_trig_out;
         restore_enable = 1'b1;
       end
       commit_pending = 1'b1;
-      commit_frame = frame_t'(next_release + COMMIT_LEAD);
-      drop_frame = commit_frame;
-      drop_by = model.latency - commit_latency;
+      commit_frame   = frame_t'(next_release + COMMIT_LEAD);
+      model.request(commit_frame, commit_latency);
       last_commit_frame = commit_frame;
       commit_request = 1'b0;
     end
@@ -445,21 +433,28 @@ module tb_tct_trig_out;
       calib_fire = calib_fire_t'($urandom());
     end
 
-    // Word leaving in this cycle
+    // Word leaving in this cycle, after the on-time words that a lowered latency drops
     expect_word = 1'b0;
     if (expected.exists(cycle)) begin
-      word = expected[cycle];
-      if (ambiguous.exists(cycle)) begin
+      word_t due[$];
+      foreach (expected[cycle][index]) begin
+        word_t candidate;
+        candidate = expected[cycle][index];
+        if (candidate.late || !model.superseded(candidate.frame, candidate.latency)) begin
+          due.push_back(candidate);
+        end
+      end
+      if (due.size() > 1) begin
         check(!out_enable, "testbench error: two words due with the output enabled");
-        ambiguous.delete(cycle);
-      end else if (!word.late && superseded(word.frame)) begin
-        expect_word = 1'b0;
-      end else begin
-        if (word.late) model.live.late++;
+      end else if (due.size() == 1) begin
+        word = due[0];
         expect_word = out_enable;
+        if (expect_word && word.late) model.live.late++;
+        if (expect_word) model.live.sent++;
       end
       expected.delete(cycle);
     end
+    if (rst_n && !out_enable) disabled[{counter, phase}] = 1'b1;
 
     @(posedge clk);
     if (!rst_n) begin
@@ -468,13 +463,13 @@ module tb_tct_trig_out;
     end else begin
       reset_count = 0;
       check(trig_valid == expect_word, $sformatf(
-            "o_trig_valid %0d, expected %0d (frame %0d)",
+            "o_trig_valid %0d (frame %0d), expected %0d (frame %0d)",
             trig_valid,
+            trig_valid ? trig_frame : frame_t'(0),
             expect_word,
             expect_word ? word.frame : frame_t'(0)
             ));
       if (trig_valid) begin
-        model.live.sent++;
         exit_count[trig_frame] = exit_count.exists(trig_frame) ? exit_count[trig_frame] + 1 : 1;
         exit_late[trig_frame] = trig_late;
         exit_counter[trig_frame] = counter;
@@ -554,7 +549,7 @@ module tb_tct_trig_out;
     frame_sources.delete();
     released.delete();
     expected.delete();
-    ambiguous.delete();
+    disabled.delete();
     exit_count.delete();
     exit_late.delete();
     exit_counter.delete();
@@ -951,6 +946,162 @@ module tb_tct_trig_out;
     report($sformatf("align raise %0d to %0d", old_delay, new_delay));
   endtask
 
+  // Start a run at one ALIGN_DELAY with the output on
+  task automatic start_run(int delay, frame_t sync);
+    do_reset();
+    align_delay  = ALIGN_W'(delay);
+    single_delay = (delay % 2 == 0) ? 11 : 6;
+    out_enable   = 1'b1;
+    run_cycles(5);
+    do_sync(sync);
+  endtask
+
+  // Check every word of frames first to last against the rule of its own LATENCY. A word that
+  // falls due while the output is off is not sent.
+  task automatic check_frames(string name, frame_t first, frame_t last);
+    int expected_sent;
+    int expected_late;
+    int dropped;
+    int wrong;
+    expected_sent = 0;
+    expected_late = 0;
+    dropped = 0;
+    wrong = 0;
+    for (frame_t frame = first; frame != frame_t'(last + 1); frame++) begin
+      int     latency;
+      logic   late;
+      frame_t leave;
+      logic   sent;
+      int     count;
+      latency = model.latency_of(frame);
+      late = latency < int'(align_delay) + WORD_READY_FRAMES + 1;
+      leave = late ? frame_t'(frame + align_delay + WORD_READY_FRAMES + 1) :
+          frame_t'(frame + latency);
+      sent = !disabled.exists({leave, late});
+      if (!late && model.superseded(frame, latency)) begin
+        sent = 1'b0;
+        dropped++;
+      end
+      count = exit_count.exists(frame) ? exit_count[frame] : 0;
+      if (sent) begin
+        expected_sent++;
+        if (late) expected_late++;
+      end
+      if (count != int'(sent) || (sent && (exit_counter[frame] != leave
+          || exit_phase[frame] != late || exit_late[frame] != late))) begin
+        wrong++;
+      end
+      check(
+          count == int'(sent) && (!sent || (exit_counter[frame] == leave
+            && exit_phase[frame] == late && exit_late[frame] == late)),
+          $sformatf(
+          "%s: frame %0d at LATENCY %0d left %0d times, last in %0d.%0d, expected %0d in %0d.%0d",
+          name,
+          frame,
+          latency,
+          count,
+          count > 0 ? exit_counter[frame] : frame_t'(0),
+          count > 0 ? exit_phase[frame] : 1'b0,
+          sent,
+          leave,
+          late
+          ));
+    end
+    $display("%s: frames %0d to %0d, %0d words sent, %0d late, %0d dropped, %0d wrong", name,
+             first, last, expected_sent, expected_late, dropped, wrong);
+  endtask
+
+  // Commit each LATENCY in turn, the first right after sync and each later one a given number of
+  // frames after the previous commit ends. The output is off in the request cycle of a change.
+  task automatic test_latency_commits(string name, int delay, frame_t sync, int latencies[$],
+                                      int gaps[$]);
+    int latency;
+    int longest;
+    start_run(delay, sync);
+    latency = RESET_LATENCY;
+    longest = RESET_LATENCY;
+    foreach (latencies[index]) begin
+      run_frames(gaps[index]);
+      commit(random_trig(), latencies[index], latencies[index] != latency);
+      latency = latencies[index];
+      if (latency > longest) longest = latency;
+    end
+    run_until(frame_t'(last_commit_frame + 120 + longest + delay + WORD_READY_FRAMES + 8));
+    check_frames(name, sync, frame_t'(last_commit_frame + 120));
+    read_scalers(1'b0);
+    report(name);
+  endtask
+
+  // LATENCY lowered from 256 to 200, then a commit that changes only the configuration while words
+  // of frames before the first commit are still due
+  task automatic test_lower_then_same();
+    test_latency_commits("lowered then unchanged", 48, frame_t'(821), '{200, 200}, '{0, 0});
+    check(exit_count.exists(frame_t'(829)
+          ) && exit_counter[frame_t'(829)] == frame_t'(1085) && !exit_count.exists(frame_t'(885)),
+          "frame 829 must leave in counter frame 1085 and frame 885 must not leave");
+  endtask
+
+  // LATENCY raised, then lowered about 190 frames later
+  task automatic test_raise_then_lower();
+    test_latency_commits("raised then lowered", 48, frame_t'(2300), '{400, 32}, '{0, 85});
+    test_latency_commits("raised then lowered", 48, frame_t'(2300), '{300, 100}, '{0, 85});
+    repeat (2) begin
+      test_latency_commits("raised then lowered", 48, frame_t'($urandom_range(40000, 0)),
+                           '{$urandom_range(400, 260), $urandom_range(100, 32)},
+                           '{0, $urandom_range(95, 75)});
+    end
+  endtask
+
+  // LATENCY lowered twice and three times from 1,024
+  task automatic test_lower_twice();
+    test_latency_commits("lowered twice", 48, frame_t'(5000), '{1024, 700, 300}, '{0, 1100, 0});
+    test_latency_commits("lowered three times", 48, frame_t'(65000),
+                         '{
+                             1024,
+                             $urandom_range(900, 600),
+                             $urandom_range(500, 200),
+                             $urandom_range(150, LATENCY_MIN)
+                         },
+                         '{0, 1100, 0, $urandom_range(40, 0)});
+  endtask
+
+  // LATENCY raised twice from 100, then lowered
+  task automatic test_raise_twice();
+    test_latency_commits("raised twice", 48, frame_t'(9000), '{100, 300, 700}, '{0, 300, 0});
+    test_latency_commits("raised twice then lowered", 48, frame_t'(12000),
+                         '{100, $urandom_range(400, 200), $urandom_range(LATENCY_MAX, 500), 50},
+                         '{0, 300, 0, 0});
+  endtask
+
+  // Commits as close as the commit rules allow, with every generation still due. At ALIGN_DELAY 8
+  // eleven commits lowered by one frame each leave their words due together.
+  task automatic test_commit_train();
+    int latencies[$];
+    int gaps[$];
+    latencies.push_back(LATENCY_MAX);
+    gaps.push_back(0);
+    for (int index = 1; index <= 11; index++) begin
+      latencies.push_back(LATENCY_MAX - index);
+      gaps.push_back(index == 1 ? LATENCY_MAX + 100 : 0);
+    end
+    test_latency_commits("commit train", ALIGN_DELAY_MIN, frame_t'(30000), latencies, gaps);
+
+    // Random LATENCY values, a quarter of them unchanged, with random gaps
+    repeat (2) begin
+      int latency;
+      latencies.delete();
+      gaps.delete();
+      latency = RESET_LATENCY;
+      for (int index = 0; index < 12; index++) begin
+        if ($urandom_range(3, 0) != 0) latency = $urandom_range(LATENCY_MAX, LATENCY_MIN);
+        latencies.push_back(latency);
+        gaps.push_back($urandom_range(3, 0) == 0 ? $urandom_range(150, 0) : 0);
+      end
+      test_latency_commits("random commits", 48, frame_t'($urandom_range(65535, 0)), latencies,
+                           gaps);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     // The simulator seed applies unless +seed=N is given
@@ -987,6 +1138,13 @@ module tb_tct_trig_out;
     // Late words of frames before C still leave when the same commit lowers LATENCY
     test_align_raise(ALIGN_DELAY_MIN, 40, ALIGN_DELAY_MIN + WORD_READY_FRAMES + 1, LATENCY_MIN);
     run_frames(100);
+
+    // LATENCY changes whose words are still due when the next commit comes
+    test_lower_then_same();
+    test_raise_then_lower();
+    test_lower_twice();
+    test_raise_twice();
+    test_commit_train();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

@@ -9,7 +9,14 @@ package tct_trig_ref_pkg;
     frame_t               frame;
     logic [TRIG_BITS-1:0] word;
     logic                 late;
+    int                   latency;
   } word_t;
+
+  // LATENCY set by one commit, for the words of frames C and later
+  typedef struct {
+    frame_t first;
+    int     latency;
+  } change_t;
 
   // Scalers of the unit
   typedef struct {
@@ -34,6 +41,7 @@ package tct_trig_ref_pkg;
     int        count   [TRIG_BITS];
     scalers_t  live;
     scalers_t  snap;
+    change_t   changes [        $];
 
     function new();
       reset();
@@ -50,10 +58,45 @@ package tct_trig_ref_pkg;
 
     function void reset();
       trig = reset_trig();
-      latency = 256;
+      latency = RESET_LATENCY;
       foreach (count[b]) count[b] = 0;
       clear_scalers(live);
       clear_scalers(snap);
+      changes.delete();
+    endfunction
+
+    // Record the commit frame and LATENCY of a request
+    function void request(frame_t first, int new_latency);
+      change_t change;
+      change.first   = first;
+      change.latency = new_latency;
+      changes.push_back(change);
+      if (changes.size() > 64) void'(changes.pop_front());
+    endfunction
+
+    // Frames from one frame to another, signed within half the 16-bit range
+    function automatic int distance(frame_t from, frame_t to);
+      return int'($signed(frame_t'(to - from)));
+    endfunction
+
+    // LATENCY of the words of one frame: that of the last commit at or before it
+    function int latency_of(frame_t frame);
+      int value;
+      value = RESET_LATENCY;
+      foreach (changes[i]) begin
+        if (distance(changes[i].first, frame) >= 0) value = changes[i].latency;
+      end
+      return value;
+    endfunction
+
+    // Drop the on-time word of frame F when a commit after F makes it due at or after C + LATENCY
+    function bit superseded(frame_t frame, int frame_latency);
+      foreach (changes[i]) begin
+        int ahead;
+        ahead = distance(frame, changes[i].first);
+        if (ahead > 0 && frame_latency - changes[i].latency >= ahead) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // New active copy at frame C

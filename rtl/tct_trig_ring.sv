@@ -51,14 +51,22 @@ module tct_trig_ring
 
   // Generation in force and the generations waiting for their C + LATENCY, oldest first
   frame_t                          read_offset_r;
+  frame_t                          read_offset_nxt;
   frame_t                          limit_r;
+  frame_t                          limit_nxt;
   logic     [         WAITING-1:0] wait_valid_r;
+  logic     [         WAITING-1:0] wait_valid_nxt;
   waiting_t                        wait_first_r;
+  waiting_t                        wait_first_nxt;
   waiting_t                        wait_reach_r;
+  waiting_t                        wait_reach_nxt;
   waiting_t                        wait_offset_r;
+  waiting_t                        wait_offset_nxt;
   waiting_t                        wait_end_r;
+  waiting_t                        wait_end_nxt;
   logic     [         WAITING-1:0] wait_last;
   logic     [         WAITING-1:0] wait_shifted;
+  logic     [         WAITING-1:0] keep_before;
 
   // Generation of the pending commit
   logic                            new_open_r;
@@ -132,6 +140,7 @@ module tct_trig_ring
     end
   end
 
+  // Form the sums and compares a cycle before their use
   always_ff @(posedge i_clk) begin
     new_reach_r  <= i_commit_frame + FRAME_W'(i_new_latency);
     new_offset_r <= FRAME_W'(i_new_latency) - FRAME_W'(READ_AHEAD);
@@ -155,14 +164,59 @@ module tct_trig_ring
   assign insert = i_phase && new_ready_r && !new_done_r && !pop;
   assign insert_reached = frame_reached(pop_ahead_r, new_reach_r);
 
+  // Place the new generation after the ones it keeps
   always_comb begin
-    for (int index = 0; index < WAITING; index++) begin
-      place[index] = ((index == 0) || keep_r[index-1]) && (!keep_r[index] || (index == WAITING - 1));
-      wait_last[index] = wait_valid_r[index] && ((index == WAITING - 1) || !wait_valid_r[index+1]);
-    end
     wait_shifted = '0;
+    keep_before  = '1;
     for (int index = 0; index < WAITING - 1; index++) begin
-      wait_shifted[index] = wait_valid_r[index+1];
+      wait_shifted[index]  = wait_valid_r[index+1];
+      keep_before[index+1] = keep_r[index];
+    end
+    for (int index = 0; index < WAITING; index++) begin
+      place[index] = keep_before[index] && (!keep_r[index] || (index == WAITING - 1));
+      wait_last[index] = wait_valid_r[index] && !wait_shifted[index];
+    end
+  end
+
+  // Shift the queue, or insert the new generation
+  always_comb begin
+    read_offset_nxt = read_offset_r;
+    limit_nxt       = limit_r;
+    wait_valid_nxt  = wait_valid_r;
+    wait_first_nxt  = wait_first_r;
+    wait_reach_nxt  = wait_reach_r;
+    wait_offset_nxt = wait_offset_r;
+    wait_end_nxt    = wait_end_r;
+    if (pop) begin
+      read_offset_nxt = wait_offset_r[0];
+      limit_nxt       = pop_limit_r;
+      wait_valid_nxt  = wait_shifted;
+      for (int index = 0; index < WAITING - 1; index++) begin
+        wait_first_nxt[index]  = wait_first_r[index+1];
+        wait_reach_nxt[index]  = wait_reach_r[index+1];
+        wait_offset_nxt[index] = wait_offset_r[index+1];
+        wait_end_nxt[index]    = wait_end_r[index+1];
+      end
+    end else if (insert) begin
+      if (!wait_valid_r[0]) begin
+        limit_nxt = new_limit_r;
+      end
+      if (place[0] && insert_reached) begin
+        read_offset_nxt = new_offset_r;
+        wait_valid_nxt  = '0;
+      end else begin
+        wait_valid_nxt = keep_r | place;
+      end
+      for (int index = 0; index < WAITING; index++) begin
+        if (keep_r[index] && wait_last[index]) begin
+          wait_end_nxt[index] = i_commit_frame;
+        end
+        if (place[index]) begin
+          wait_first_nxt[index]  = i_commit_frame;
+          wait_reach_nxt[index]  = new_reach_r;
+          wait_offset_nxt[index] = new_offset_r;
+        end
+      end
     end
   end
 
@@ -170,41 +224,18 @@ module tct_trig_ring
     if (!i_rst_n) begin
       read_offset_r <= FRAME_W'(RESET_LATENCY - READ_AHEAD);
       wait_valid_r  <= '0;
-    end else if (pop) begin
-      read_offset_r <= wait_offset_r[0];
-      wait_valid_r  <= wait_shifted;
-    end else if (insert && place[0] && insert_reached) begin
-      read_offset_r <= new_offset_r;
-      wait_valid_r  <= '0;
-    end else if (insert) begin
-      wait_valid_r <= keep_r | place;
+    end else begin
+      read_offset_r <= read_offset_nxt;
+      wait_valid_r  <= wait_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pop) begin
-      limit_r <= pop_limit_r;
-      for (int index = 0; index < WAITING - 1; index++) begin
-        wait_first_r[index]  <= wait_first_r[index+1];
-        wait_reach_r[index]  <= wait_reach_r[index+1];
-        wait_offset_r[index] <= wait_offset_r[index+1];
-        wait_end_r[index]    <= wait_end_r[index+1];
-      end
-    end else if (insert) begin
-      if (!wait_valid_r[0]) begin
-        limit_r <= new_limit_r;
-      end
-      for (int index = 0; index < WAITING; index++) begin
-        if (keep_r[index] && wait_last[index]) begin
-          wait_end_r[index] <= i_commit_frame;
-        end
-        if (place[index]) begin
-          wait_first_r[index]  <= i_commit_frame;
-          wait_reach_r[index]  <= new_reach_r;
-          wait_offset_r[index] <= new_offset_r;
-        end
-      end
-    end
+    limit_r       <= limit_nxt;
+    wait_first_r  <= wait_first_nxt;
+    wait_reach_r  <= wait_reach_nxt;
+    wait_offset_r <= wait_offset_nxt;
+    wait_end_r    <= wait_end_nxt;
   end
 
   // Read the frame due two frames ahead under the generation in force, because the ring returns

@@ -253,19 +253,27 @@ class Generator:
             self.write(address, value)
         self.read(regs.SYNC_STATUS)
         self.read(regs.CAL_TABLE + 4 * 5)
+        if self.case.get("commit_at_sync") and not self.sync:
+            self.sync_at_commit()
         self.delay_changes = [(f, d) for f, d in self.delay_changes if f < block_sync_frame]
         self.delay_changes.append((block_sync_frame - 1, 48))
-        commit_frame = self.commit(block_sync_frame)
+        at_request = self.case.get("enable_at_request", False)
+        commit_frame = self.commit(block_sync_frame, status=not at_request)
         self.delay_changes.append((commit_frame, self.case["align_delay"]))
         self.latency_changes.append((commit_frame - 1, self.case["latency"]))
+        self.programmed_frame = commit_frame
 
-        # Enable the trigger port once words of the old latency have left
+        # Enable the trigger port once words of the old latency have left, or right after the request
         latency = self.case["latency"]
         delay = self.case["align_delay"]
         late = latency < delay + WORD_READY_FRAMES + 1
-        if latency < 256 and not late:
-            self.next_apb = max(self.next_apb, self.cycle_of(commit_frame + 256 + 2))
-        self.write(regs.CTRL, 1, phase=1)
+        if at_request:
+            self.next_apb = self.commits[-1][0] + 1
+            self.write(regs.CTRL, 1)
+        else:
+            if latency < 256 and not late:
+                self.next_apb = max(self.next_apb, self.cycle_of(commit_frame + 256 + 2))
+            self.write(regs.CTRL, 1, phase=1)
         enable_cycle = self.apb[-1].cycle + 2
         self.next_apb = max(self.next_apb, self.pending_until + 2)
         self.read(regs.COMMIT_STATUS)
@@ -274,6 +282,13 @@ class Generator:
         self.log(f"sync frame {block_sync_frame}, commit frame {commit_frame}, "
                  f"physics from frame {physics_start}")
         return physics_start
+
+    def sync_at_commit(self):
+        """Move the first sync pulse to the setup cycle of the programming commit, so C = S + 72"""
+        cycle = self.next_apb + (self.next_apb - SYNC_CYCLE) % 2
+        self.sync_cycle = cycle
+        self.next_apb = cycle
+        self.log(f"sync pulse in cycle {cycle}, in which the commit is set up")
 
     def commit(self, block_sync_frame, at=None, status=True):
         """Write COMMIT in a phase 1 access and return the commit frame"""
@@ -838,6 +853,8 @@ class Generator:
                 self.directed_accept_burst(item, frame)
             elif kind == "busy_accepts":
                 self.directed_busy_accepts(item, frame)
+            elif kind == "accept":
+                self.directed_accept(item)
             elif kind == "reset":
                 base = self.directed_reset(item, frame)
             elif kind == "calib_ties":
@@ -973,6 +990,14 @@ class Generator:
             self.l1a.append((self.cycle_of(f + latency, 1), f & 0xFFFF))
         self.extra_tail += count * (2 * event_words(self.build, before, after) + SLOW_START) + 200
         self.log(f"{count} accepts for frames {frame} to {frame + count - 1}, full load from frame {first}")
+
+    def directed_accept(self, item):
+        """One accept for a frame counted from the sync or the programming commit, in a chosen counter frame"""
+        origin = {"sync": self.block_sync_frame, "commit": self.programmed_frame}[item["from"]]
+        frame = origin + item["frame_offset"]
+        arrival = self.cycle_of(frame + item["after"], item.get("phase", 0))
+        self.l1a.append((arrival, frame & 0xFFFF))
+        self.log(f"accept for frame {frame} in cycle {arrival}, counter frame {frame + item['after']}")
 
     def directed_busy_accepts(self, item, frame):
         """Frames that the testbench accepts whenever o_busy is low, with every window at full load"""

@@ -1162,3 +1162,104 @@ def test_full_load_window_rule_of_a_lone_event():
             assert accept.absent == words * (lost[0] + side + 1) - 1
         else:
             assert not accept.lossy and accept.absent is None and accept.keep == words * (2 * side + 1)
+
+
+# Trigger words over two LATENCY commits, at ALIGN_DELAY 48 throughout
+def run_latency_commits(sync_frame, transfers, stop, accepts=()):
+    """Sync in cycle 40, the given APB transfers and accepts, and one empty record per link and frame"""
+    def cycle_of(frame):
+        return WORD_SYNC_CYCLE + 2 * (frame - sync_frame)
+
+    stim = Stimulus(cycles=stop + 60)
+    stim.sync = [(WORD_SYNC_CYCLE, sync_frame)]
+    stim.apb = sorted(transfers, key=lambda transfer: transfer.cycle)
+    stim.l1a = list(accepts)
+    last = sync_frame + (stim.cycles - WORD_SYNC_CYCLE) // 2 + 20
+    for link in range(BUILDS["small"].num_links):
+        stim.links.append((45, link, link_record(sync_frame, 3, 0, 0, sync_frame)))
+        free = 46
+        for frame in range(sync_frame, last):
+            cycle = max(free, cycle_of(frame + RESET_ALIGN_DELAY) - 40)
+            stim.links.append((cycle, link, link_record(frame, 1, 1, 0, 0)))
+            free = cycle + 1
+    stim.links.sort(key=lambda item: (item[0], item[1]))
+    return run_model("small", stim, verbose=False), cycle_of
+
+
+def spec_latency_words(sync_frame, commits, enable, stop):
+    """(cycle, frame, late) of every word that leaves, from "Trigger word"
+
+    commits lists (C, LATENCY) in order. The port is enabled from cycle enable to stop - 1, except in the
+    (from, to) ranges of the commits' third element.
+    """
+    def cycle_of(frame, phase=0):
+        return WORD_SYNC_CYCLE + 2 * (frame - sync_frame) + phase
+
+    words = []
+    for frame in range(sync_frame, sync_frame + (stop - WORD_SYNC_CYCLE) // 2 + 1):
+        latency = RESET_LATENCY
+        for commit_frame, value, _ in commits:
+            if commit_frame <= frame:
+                latency = value
+        if latency >= RESET_ALIGN_DELAY + 31:
+            cycle, late = cycle_of(frame + latency), 0
+        else:
+            cycle, late = cycle_of(frame + RESET_ALIGN_DELAY + 31, 1), 1
+
+        # A lowered value drops the on-time words of earlier frames due from C + LATENCY on
+        dropped = False
+        previous = RESET_LATENCY
+        for commit_frame, value, _ in commits:
+            if value < previous and frame < commit_frame and not late and cycle >= cycle_of(commit_frame + value):
+                dropped = True
+            previous = value
+        off = any(first <= cycle < last for _, _, (first, last) in commits)
+        if not dropped and not off and enable <= cycle < stop:
+            words.append((cycle, frame, late))
+    return sorted(words)
+
+
+def test_words_keep_latency_over_a_second_commit():
+    # S = 821, LATENCY 256 to 200 at C = 893 with the port enabled right after the request, and a commit of a
+    # threshold alone requested while R = 928, so C = 1000
+    emin = regs.SINGLE_BASE + regs.SINGLE_EMIN
+    second = WORD_SYNC_CYCLE + 2 * (975 - 821) + 1
+    stop = WORD_SYNC_CYCLE + 2 * (1300 - 821)
+    transfers = [Transfer(10, True, regs.LATENCY, 200), Transfer(40, True, regs.COMMIT, 1),
+                 Transfer(42, True, regs.CTRL, 1), Transfer(second - 4, True, emin, 500),
+                 Transfer(second - 1, True, regs.COMMIT, 1), Transfer(stop - 2, True, regs.CTRL, 0)]
+    model, cycle_of = run_latency_commits(821, transfers, stop)
+    assert [commit.frame for commit in model.commits] == [893, 1000]
+    words = [(cycle, frame, late) for cycle, frame, _, late in model.trig_words]
+    assert words == spec_latency_words(821, [(893, 200, (0, 0)), (1000, 200, (0, 0))], 44, stop)
+    assert model.final_counters[regs.TRIG_SENT_COUNT] == len(words)
+
+    # Frame 829 keeps LATENCY 256, and the word of frame 885, due at 1141, is dropped
+    frames = {frame: cycle for cycle, frame, _ in words}
+    assert frames[829] == cycle_of(1085)
+    assert 885 not in frames
+    assert frames[893] == cycle_of(1093)
+
+
+def test_words_of_a_raise_then_a_lower():
+    # LATENCY 256 to 300 at C = 1072 right after the sync, then to 64 at C = 1262 with the port off around
+    # the request
+    request = WORD_SYNC_CYCLE + 2 * (1189 + RESET_ALIGN_DELAY - 1000) + 1
+    stop = WORD_SYNC_CYCLE + 2 * (1400 - 1000)
+    transfers = [Transfer(10, True, regs.LATENCY, 300), Transfer(40, True, regs.COMMIT, 1),
+                 Transfer(42, True, regs.CTRL, 1), Transfer(request - 9, True, regs.CTRL, 0),
+                 Transfer(request - 4, True, regs.LATENCY, 64), Transfer(request - 1, True, regs.COMMIT, 1),
+                 Transfer(request + 1, True, regs.CTRL, 1), Transfer(stop - 2, True, regs.CTRL, 0)]
+    model, cycle_of = run_latency_commits(1000, transfers, stop)
+    assert [commit.frame for commit in model.commits] == [1072, 1262]
+    words = [(cycle, frame, late) for cycle, frame, _, late in model.trig_words]
+    expected = spec_latency_words(1000, [(1072, 300, (0, 0)), (1262, 64, (request - 7, request + 3))], 44, stop)
+    assert words == expected
+    assert model.final_counters[regs.TRIG_SENT_COUNT] == len(expected)
+    assert model.final_counters[regs.TRIG_LATE_COUNT] == sum(late for _, _, late in expected)
+
+    # Frames before the first C leave at F + 256 up to C + 64, and none of the frames between the commits
+    frames = {frame: cycle for cycle, frame, _ in words}
+    assert [frames.get(f) for f in (1000, 1069)] == [cycle_of(1256), cycle_of(1325)]
+    assert 1070 not in frames and not [f for f in frames if 1072 <= f < 1262]
+

@@ -708,16 +708,14 @@ class Model:
         exact = {}
         for f in range(frame - settings.before, frame + settings.after + 1):
             entry = self.ring_frames.get(f)
-            if entry is None:
-                accept.lost = accept.lost or f >= self.sync_frame
-                accept.unavailable = accept.unavailable or f >= self.sync_frame
+
+            # Leave out every frame never written, the frames before the sync among them
+            if entry is None or not entry[3]:
+                accept.lost = True
+                accept.unavailable = True
                 continue
-            if not entry[3]:
-                accept.lossy = True
             records.extend(entry[1])
             exact.update(self.float_positions.get(f, {}))
-        if frame - settings.before < self.sync_frame:
-            accept.lossy = True
         truncated = len(records) > settings.word_limit
         records = records[:settings.word_limit]
         seeds = [cluster_seed_from_record(b, w) for w in records if w >> 55 == TYPE_CLUSTER]

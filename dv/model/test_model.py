@@ -1263,3 +1263,18 @@ def test_words_of_a_raise_then_a_lower():
     assert [frames.get(f) for f in (1000, 1069)] == [cycle_of(1256), cycle_of(1325)]
     assert 1070 not in frames and not [f for f in frames if 1072 <= f < 1262]
 
+
+# Events whose window holds frames before the sync
+def test_frames_before_sync_are_lost():
+    # LATENCY 200 committed at the sync, accepts for frames S - 1 and S + 10 at counter F + LATENCY + 511
+    stop = WORD_SYNC_CYCLE + 2 * (1740 - 1000)
+    accepts = [(WORD_SYNC_CYCLE + 2 * (999 + 711 - 1000), 999), (WORD_SYNC_CYCLE + 2 * (1010 + 711 - 1000), 1010)]
+    transfers = [Transfer(10, True, regs.LATENCY, 200), Transfer(40, True, regs.COMMIT, 1)]
+    model, _ = run_latency_commits(1000, transfers, stop, accepts)
+    small = BUILDS["small"]
+    lost, whole = model.events
+    for event in model.events:
+        assert not event.lossy and len(event.words) == small.mask_words + 2
+    assert lost.words[-1] >> 53 & 1 and lost.unavailable
+    assert not whole.words[-1] >> 53 & 1
+    assert model.final_counters[regs.TRUNC_COUNT] == 1

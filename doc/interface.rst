@@ -1199,10 +1199,13 @@ and that of frame 1394 in phase 1 of counter frame 1473. Counter frames 1404 to
 words leave on time in phase 0 of counter frames 1443, 1444 and 1473.
 
 A commit that changes ``LATENCY`` applies the new value to the words of frames
-``C`` and later. One word can leave per frame, so when the value is lowered, the
-on-time words of frames before ``C`` that are due at or after counter frame
-``C + LATENCY`` are dropped and not counted. Late words are never dropped. When
-the value is raised, no on-time word leaves in the counter frames between.
+``C`` and later. Every earlier frame keeps the value that applied to it however
+many commits follow, and its on-time word leaves in phase 0 of counter frame
+``F + LATENCY`` with that value unless a lowered value drops it. One word can
+leave per frame, so when the value is lowered, the on-time words of frames
+before ``C`` that are due at or after counter frame ``C + LATENCY`` are dropped
+and not counted. Late words are never dropped. When the value is raised, no
+on-time word leaves in the counter frames between.
 
 Every released frame has a word, and frames before the first released frame
 have none. Two 32-bit scalers per bit count the frames with the mapped source

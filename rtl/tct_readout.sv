@@ -508,6 +508,8 @@ module tct_readout
       .o_busy          (queue_busy),
       .i_written_valid (written_valid),
       .i_written_frame (written_frame),
+      .i_row_we        (row_we),
+      .i_row_frame     (step_frame),
       .i_after         (after_r),
       .i_after_switched(cfg_switched_r),
       .o_head_valid    (head_valid),

@@ -40,10 +40,18 @@ package tct_readout_pkg;
   // Frame index
   localparam int INDEX_ADDR_W = $clog2(INDEX_FRAMES);
 
-  // Windows and ageing
+  // Windows and ageing. A queued accept expires once the writer is EXPIRE_LAG frames past it and
+  // every row holds one of the last INDEX_FRAMES frames, written without a gap.
   localparam int MAX_WINDOW = (1 << WINDOW_W) - 1;
   localparam int WINDOW_FRAMES_W = WINDOW_W + 1;
   localparam int EXPIRE_LAG = INDEX_FRAMES + MAX_WINDOW;
+
+  // An accept also expires 24,576 frames behind the writer whatever the rows hold, so that it
+  // never reads a row holding a frame 65,536 later with the same number. The longest wait of an
+  // accept for a released frame behind a full queue of 63-frame events with the stream running
+  // is about 21,500 frames in the large build, and the margin below 32,768 is far larger than any
+  // jump of the writer's frame, which the signed lag must not skip.
+  localparam int ALIAS_LAG = 24_576;
 
   // Accept queue
   localparam int L1A_COUNT_W = $clog2(L1A_DEPTH + 1);

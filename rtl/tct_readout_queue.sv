@@ -13,9 +13,11 @@ module tct_readout_queue
     output logic   o_drop,
     output logic   o_busy,
 
-    // Writer position and window
+    // Writer position, row writes and window
     input logic                  i_written_valid,
     input frame_t                i_written_frame,
+    input logic                  i_row_we,
+    input frame_t                i_row_frame,
     input logic   [WINDOW_W-1:0] i_after,
     input logic                  i_after_switched,
 
@@ -30,6 +32,8 @@ module tct_readout_queue
   localparam int SLOT_W = (L1A_DEPTH > 1) ? $clog2(L1A_DEPTH) : 1;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(L1A_DEPTH - 1);
   localparam logic [L1A_COUNT_W-1:0] FULL_COUNT = L1A_COUNT_W'(L1A_DEPTH);
+  localparam int RUN_W = $clog2(INDEX_FRAMES + 1);
+  localparam logic [RUN_W-1:0] FULL_RUN = RUN_W'(INDEX_FRAMES);
 
   frame_t [  L1A_DEPTH-1:0] frame_r;
   logic   [  L1A_DEPTH-1:0] written_r;
@@ -39,6 +43,9 @@ module tct_readout_queue
   logic   [     SLOT_W-1:0] head_r;
   logic   [     SLOT_W-1:0] tail_r;
   logic   [L1A_COUNT_W-1:0] count_r;
+  logic   [      RUN_W-1:0] run_r;
+  frame_t                   write_step;
+  logic                     rows_replaced;
   logic                     full;
   logic                     push;
   logic                     pop;
@@ -70,6 +77,25 @@ module tct_readout_queue
     end
   end
 
+  // Count the frames written without a gap up to the last write. A lowered ALIGN_DELAY moves the
+  // writer's frame past rows that it never writes, so the frame alone does not show that a row
+  // was written again.
+  assign write_step = i_row_frame - i_written_frame;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+    end else if (i_row_we) begin
+      if (!i_written_valid || (write_step != FRAME_W'(1))) begin
+        run_r <= RUN_W'(1);
+      end else if (run_r != FULL_RUN) begin
+        run_r <= run_r + 1'b1;
+      end
+    end
+  end
+
+  assign rows_replaced = run_r == FULL_RUN;
+
   // Age every entry against the writer each cycle. Both states are sticky, so a lag that later
   // wraps the 16-bit frame number never clears them. A new AFTER re-evaluates the written state.
   always_comb begin
@@ -80,7 +106,8 @@ module tct_readout_queue
       behind = i_written_valid && !lag[FRAME_W-1];
       written_nxt[slot] = (written_r[slot] && !i_after_switched) ||
           (behind && (lag >= FRAME_W'(i_after)));
-      expired_nxt[slot] = expired_r[slot] || (behind && (lag >= FRAME_W'(EXPIRE_LAG)));
+      expired_nxt[slot] = expired_r[slot] || (behind && (lag >= FRAME_W'(ALIAS_LAG))) ||
+          (behind && rows_replaced && (lag >= FRAME_W'(EXPIRE_LAG)));
       if (push && (tail_r == SLOT_W'(slot))) begin
         written_nxt[slot] = 1'b0;
         expired_nxt[slot] = 1'b0;
@@ -121,6 +148,9 @@ module tct_readout_queue
 
   a_pop_ready :
   assert property (i_pop |-> o_head_valid && o_head_ready);
+
+  a_run_max :
+  assert property (run_r <= FULL_RUN);
 
   a_slots_used :
   assert property (int'(count_r) % L1A_DEPTH ==

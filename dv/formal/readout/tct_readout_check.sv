@@ -293,6 +293,8 @@ module tct_readout_check
       .o_busy          (busy),
       .i_written_valid (written_valid),
       .i_written_frame (written_frame),
+      .i_row_we        (row_we),
+      .i_row_frame     (step_frame),
       .i_after         (WINDOW_W'(RESET_AFTER)),
       .i_after_switched(1'b0),
       .o_head_valid    (head_valid),

@@ -11,6 +11,11 @@ module tb_tct_readout_formal;
   localparam int ROUNDS = (ALIGN_DELAY_MAX - ALIGN_DELAY_MIN) / PAUSE_FRAMES;
   localparam int CLUSTER_DELAY = 9;
   localparam int MC_DELAY = 3;
+  localparam int JUMP_FRAMES = 40;
+  localparam int ACCEPT_SPACING = 10;
+  localparam int PAUSE_GAP = 30;
+  localparam int GAP_PERIOD = 64;
+  localparam int WRAP_FRAMES = 65_536 - 2 * ALIGN_DELAY_MAX;
 
   typedef struct {
     frame_t frame;
@@ -21,6 +26,12 @@ module tb_tct_readout_formal;
     frame_t  frame;
     record_t mult;
   } mc_in_t;
+
+  typedef struct {
+    frame_t  frame;
+    record_t records[$];
+    logic    lost;
+  } expected_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -64,7 +75,10 @@ module tb_tct_readout_formal;
   frame_data pending_frames[frame_t];
   frame_data written[frame_t];
   logic released[frame_t];
-  frame_t accepts[$];
+  frame_t row_frame[INDEX_FRAMES];
+  logic row_written[INDEX_FRAMES] = '{default: 1'b0};
+  frame_t last_written = '0;
+  expected_t accepts[$];
   logic accept_request = 1'b0;
   frame_t accept_frame = '0;
   int stall_left = 0;
@@ -152,22 +166,58 @@ module tb_tct_readout_formal;
     pending_frames[frame] = data;
   endfunction
 
-  // Frame F is written at the release of F + 30
+  // Frame F is written at the release of F + 30 when F was released, with or without records
   function automatic void on_release(frame_t frame);
     frame_t final_frame;
     released[frame] = 1'b1;
     if (released.exists(frame_t'(frame - EVAL_OFFSET))) make_frame(frame_t'(frame - EVAL_OFFSET));
     final_frame = frame_t'(frame - WORD_READY_FRAMES);
-    if (pending_frames.exists(final_frame)) begin
-      written[final_frame] = pending_frames[final_frame];
+    if (released.exists(final_frame)) begin
+      if (pending_frames.exists(final_frame)) begin
+        written[final_frame] = pending_frames[final_frame];
+      end else begin
+        written[final_frame] = new();
+      end
+      row_frame[final_frame%INDEX_FRAMES] = final_frame;
+      row_written[final_frame%INDEX_FRAMES] = 1'b1;
+      last_written = final_frame;
       pending_frames.delete(final_frame);
+      released.delete(final_frame);
     end
     if (commit_pending && frame == clear_frame) commit_pending = 1'b0;
   endfunction
 
-  // Compare one event with the records of its window that the rule keeps available
+  // A release passed over is never written, nor is the frame 30 before it
+  function automatic void pass_over(frame_t frame);
+    released.delete(frame_t'(frame - WORD_READY_FRAMES));
+    pending_frames.delete(frame_t'(frame - WORD_READY_FRAMES));
+  endfunction
+
+  // A frame is available while its row was written since reset and still holds its frame number
+  function automatic logic available(frame_t frame);
+    return row_written[frame%INDEX_FRAMES] && row_frame[frame%INDEX_FRAMES] == frame;
+  endfunction
+
+  // Expect the records of the window that are available now
+  function automatic expected_t expect_window(frame_t frame);
+    expected_t wanted;
+    wanted.frame = frame;
+    wanted.lost  = 1'b0;
+    for (int k = -before_frames; k <= after_frames; k++) begin
+      if (available(frame_t'(frame + k))) begin
+        foreach (written[frame_t'(frame+k)].words[i]) begin
+          wanted.records.push_back(written[frame_t'(frame+k)].words[i]);
+        end
+      end else begin
+        wanted.lost = 1'b1;
+      end
+    end
+    return wanted;
+  endfunction
+
+  // Compare one event with the oldest expected one
   function automatic void check_event(record_t words[$]);
-    frame_t frame;
+    expected_t expected;
     record_t wanted[$];
     link_masks_t masks;
     int count;
@@ -175,25 +225,28 @@ module tb_tct_readout_formal;
       check(1'b0, $sformatf("event of %0d words without an accept", words.size()));
       return;
     end
-    frame = accepts.pop_front();
-    for (int k = -before_frames; k <= after_frames; k++) begin
-      if (frame_available(written, frame_t'(frame + k))) begin
-        foreach (written[frame_t'(frame+k)].words[i]) begin
-          wanted.push_back(written[frame_t'(frame+k)].words[i]);
-        end
-      end
-    end
+    expected = accepts.pop_front();
+    wanted   = expected.records;
     foreach (masks[l]) masks[l] = '0;
     count = wanted.size() + MASK_WORDS + 2;
-    wanted.push_front(header_word(1'b0, event_number, frame, before_frames, after_frames));
+    wanted.push_front(header_word(1'b0, event_number, expected.frame, before_frames, after_frames));
     for (int w = 0; w < MASK_WORDS; w++) wanted.push_back(mask_word(masks, w));
-    wanted.push_back(trailer_word(1'b0, 1'b0, 1'b0, frame, count));
+    wanted.push_back(trailer_word(1'b0, expected.lost, 1'b0, expected.frame, count));
     check(words.size() == wanted.size(), $sformatf(
-          "event of frame %0d has %0d words, expected %0d", frame, words.size(), wanted.size()));
+          "event of frame %0d has %0d words, expected %0d",
+          expected.frame,
+          words.size(),
+          wanted.size()
+          ));
     foreach (words[i]) begin
       if (i < wanted.size()) begin
         check(words[i] == wanted[i], $sformatf(
-              "event of frame %0d word %0d: %016h, expected %016h", frame, i, words[i], wanted[i]));
+              "event of frame %0d word %0d: %016h, expected %016h",
+              expected.frame,
+              i,
+              words[i],
+              wanted[i]
+              ));
       end
     end
     event_number = (event_number + 1) % 65536;
@@ -234,6 +287,9 @@ module tb_tct_readout_formal;
 
     // Release at the tb's delay. A raised delay pauses release.
     if (rst_n && synced && !phase && int'(signed'(frame_t'(counter - next_release))) >= align) begin
+      for (frame_t skipped = next_release; skipped != frame_t'(counter - align); skipped++) begin
+        pass_over(skipped);
+      end
       next_release = frame_t'(counter - align);
       rel_valid = 1'b1;
       rel_frame = next_release;
@@ -261,7 +317,6 @@ module tb_tct_readout_formal;
     // Accepts and stalls
     l1a_valid = accept_request;
     l1a_frame = accept_frame;
-    if (accept_request) accepts.push_back(accept_frame);
     accept_request = 1'b0;
     axis_tready = stall_left == 0;
     if (stall_left > 0) stall_left--;
@@ -280,7 +335,23 @@ module tb_tct_readout_formal;
     repeat (2 * frames) step();
   endtask
 
-  task automatic accept_now(frame_t frame);
+  // Accept a frame whose window is available now and must stay so until it is read
+  task automatic accept_whole(frame_t frame);
+    expected_t wanted;
+    wanted = expect_window(frame);
+    check(!wanted.lost, $sformatf("setup: window of frame %0d not written", frame));
+    accepts.push_back(wanted);
+    accept_frame   = frame;
+    accept_request = 1'b1;
+    step();
+  endtask
+
+  // Accept a frame whose event must come without records and with DATA_LOST
+  task automatic accept_lost(frame_t frame);
+    expected_t wanted;
+    wanted.frame = frame;
+    wanted.lost  = 1'b1;
+    accepts.push_back(wanted);
     accept_frame   = frame;
     accept_request = 1'b1;
     step();
@@ -326,9 +397,9 @@ module tb_tct_readout_formal;
       older = frame_t'(newest - 2 - round);
       newer = frame_t'(newest - round % 2);
       stall_left = 2 + round;
-      accept_now((round % 2 == 0) ? older : newer);
+      accept_whole((round % 2 == 0) ? older : newer);
       step();
-      accept_now((round % 2 == 0) ? newer : older);
+      accept_whole((round % 2 == 0) ? newer : older);
       drain(4 * PAUSE_FRAMES);
       run_frames(PAUSE_FRAMES);
     end
@@ -336,6 +407,125 @@ module tb_tct_readout_formal;
           "back to back: %0d events, expected %0d", events_seen, 2 * ROUNDS));
     $display("back to back: %0d passed, %0d failed so far, %0d events", passed, failed,
              events_seen);
+  endtask
+
+  // Stall the stream and send three events, each once the one before has been read, so that a
+  // fourth accept, for a frame three back from the newest written, waits in the queue
+  task automatic fill_stalled(output frame_t waiting, input logic waiting_lost);
+    stall_left = 1_000_000_000;
+    for (int k = 0; k < 3; k++) begin
+      accept_whole(last_written);
+      run_frames(ACCEPT_SPACING);
+    end
+    waiting = frame_t'(last_written - 3);
+    if (waiting_lost) begin
+      accept_lost(waiting);
+    end else begin
+      accept_whole(waiting);
+    end
+  endtask
+
+  // An accept waits behind a stalled stream while a lowered ALIGN_DELAY makes the written frame
+  // jump far past it. Release then pauses, so its row is never written again and it must be whole.
+  task automatic test_jump_wait();
+    frame_t waiting;
+    int events_before;
+    events_before = events_seen;
+    run_frames(2 * INDEX_FRAMES);
+    fill_stalled(waiting, 1'b0);
+
+    // Lower the delay and pause release after the first write past the gap
+    align -= JUMP_FRAMES;
+    while (frame_t'(last_written - waiting) < frame_t'(JUMP_FRAMES)) step();
+    align += JUMP_FRAMES;
+    run_frames(10);
+    $display("jump: writer %0d frames past the waiting accept of frame %0d",
+             frame_t'(last_written - waiting), waiting);
+    check(available(waiting), $sformatf("setup: row of frame %0d written again", waiting));
+
+    stall_left = 0;
+    drain(200);
+    check(events_seen == events_before + 4, $sformatf(
+          "jump: %0d events, expected 4", events_seen - events_before));
+    $display("jump: %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // An accept waits behind a stalled stream until the writer has passed 65,536 frames beyond it
+  // and its row holds the frame of the same number again. The event must come without records
+  // and with DATA_LOST.
+  task automatic test_wrap_wait();
+    frame_t waiting;
+    int events_before;
+    longint frames;
+    longint next_report;
+    events_before = events_seen;
+    fill_stalled(waiting, 1'b1);
+
+    // Run until the waiting frame's number is written again, then pause release
+    frames = 0;
+    next_report = 16_384;
+    while (frames < WRAP_FRAMES || !available(
+        waiting
+    )) begin
+      run_frames(1);
+      frames++;
+      if (frames >= next_report) begin
+        $display("wrap: %0d frames on a stalled stream", frames);
+        next_report += 16_384;
+      end
+    end
+    align += JUMP_FRAMES;
+    run_frames(10);
+    $display("wrap: frame %0d written again after %0d frames on a stalled stream", waiting, frames);
+
+    stall_left = 0;
+    drain(200);
+    check(events_seen == events_before + 4, $sformatf(
+          "wrap: %0d events, expected 4", events_seen - events_before));
+    $display("wrap: %0d passed, %0d failed so far", passed, failed);
+  endtask
+
+  // The same wait while release pauses and jumps past PAUSE_GAP frames in turn, so that the
+  // writer never writes more than four frames in a row. The frame number advances by GAP_PERIOD in
+  // every turn, which divides 65,536, and the first turn is sized so that the waiting frame's
+  // number is written in every later one.
+  task automatic test_wrap_gaps();
+    frame_t waiting;
+    int events_before;
+    int pause_frames;
+    longint frames;
+    longint next_report;
+    events_before = events_seen;
+    run_frames(2 * JUMP_FRAMES);
+    fill_stalled(waiting, 1'b1);
+    pause_frames = PAUSE_GAP + int'(frame_t'(waiting - PAUSE_GAP - next_release)) % GAP_PERIOD;
+
+    // Pause, jump and run, until the waiting frame's number is written again
+    frames = 0;
+    next_report = 16_384;
+    while (frames < WRAP_FRAMES || !available(
+        waiting
+    )) begin
+      align += 2 * GAP_PERIOD;
+      run_frames(pause_frames);
+      align -= 2 * GAP_PERIOD;
+      run_frames(GAP_PERIOD - PAUSE_GAP);
+      frames += pause_frames + GAP_PERIOD - PAUSE_GAP;
+      pause_frames = PAUSE_GAP;
+      if (frames >= next_report) begin
+        $display("wrap with gaps: %0d frames on a stalled stream", frames);
+        next_report += 16_384;
+      end
+    end
+    align += JUMP_FRAMES;
+    run_frames(10);
+    $display("wrap with gaps: frame %0d written again after %0d frames", waiting, frames);
+
+    stall_left = 0;
+    drain(200);
+    check(events_seen == events_before + 4, $sformatf(
+          "wrap with gaps: %0d events, expected 4", events_seen - events_before));
+    $display("wrap with gaps: %0d passed, %0d failed so far", passed, failed);
   endtask
 
   initial begin
@@ -352,6 +542,9 @@ module tb_tct_readout_formal;
     run_frames(2 * WORD_READY_FRAMES);
 
     test_back_to_back();
+    test_jump_wait();
+    test_wrap_wait();
+    test_wrap_gaps();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
@@ -361,7 +554,7 @@ module tb_tct_readout_formal;
   end
 
   initial begin
-    #2_000_000;
+    #4_000_000;
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "tb_tct_readout_formal: timed out");
   end

@@ -1477,14 +1477,16 @@ the beam gap.
      - Word count of the event, header and trailer included
 
 A window frame is available when its row has been written since reset and its
-index entry still holds its frame number, that is while frame
-``F + INDEX_FRAMES`` has not been written. The readout checks every word against
-the writer's position as it reads it. A frame or word that is not
+index entry still holds its frame number, that is until a later frame of the
+same row (``F + INDEX_FRAMES`` unless that frame is never written) has been
+written. The readout checks every word against the writes of its row as it reads
+it. A frame or word that is not
 available is left out and sets ``DATA_LOST``, so a word from a later frame is
 never sent in place of the original. The writer never waits for the reader, and
 backpressure on the stream never delays the trigger path. An accept whose window
 left the index while it waited in the queue is sent as an event without records
-and with ``DATA_LOST`` set. Near the limit of the index, the exact frame at which
+and with ``DATA_LOST`` set, and so is an accept that has waited until the last
+frame written is 24,576 frames past it, whatever its rows hold. Near the limit of the index, the exact frame at which
 data counts as lost depends on the reader's timing. Tests must
 accept either the complete frame or ``DATA_LOST``, but never a wrong word.
 

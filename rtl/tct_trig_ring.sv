@@ -116,13 +116,15 @@ module tct_trig_ring
   assign ring_wframe = i_fin_frame;
   assign ring_wword = i_fin_word;
 
+  // Clear the slot of a late word, because no on-time word is left in it. A slot that kept an old
+  // word would match again once the 16-bit frame number comes round.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int slot = 0; slot < TRIG_RING_FRAMES; slot++) begin
         ring_written_r[slot] <= 1'b0;
       end
-    end else if (ring_we) begin
-      ring_written_r[ring_wframe[RING_W-1:0]] <= 1'b1;
+    end else if (i_phase && i_fin_valid) begin
+      ring_written_r[i_fin_frame[RING_W-1:0]] <= !i_fin_late;
     end
   end
 

@@ -12,11 +12,14 @@ Rows 20 to 28 come from a review of the same kind of the change to the reset
 distribution, the position records and the pair arithmetic. Rows 29 to 33 come
 from a review of the same kind of the registered memory ports and the ``o_busy``
 window term. That reader had the requirements, the architecture and the changed
-specification, and no RTL. Rows 34 to 39 come from no review. Row 34 was listed
+specification, and no RTL. Rows 34 to 49 come from no review. Row 34 was listed
 among the known issues of the README until it was specified, rows 35 and 36
 were found while the model of the busy rule was written, row 37 comes from the
 layout of the readout unit, row 38 from a top-level test of the busy rule and
-row 39 from the references that the equivalence proofs read.
+row 39 from the references that the equivalence proofs read. Rows 40 to 49
+come from top-level runs of legal input against the specification after
+release 1.0, from the tests written for them and from a reading of the layout
+flow, and were fixed in the RTL, the specification or the flow.
 
 The last column names the make target of the test that covers the case. A
 unit test runs as ``make test-NAME`` and a top-level scenario as
@@ -435,3 +438,118 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        reads zero and writes nothing. No reference holds an open value, and
        every proof runs without free values in the source.
      - ``make pnr`` (all 16 equivalence proofs), ``test-ram``, ``test-pair``
+   * - 40
+     - A commit lowers ``LATENCY`` from 256 to 200 at ``C`` = 893, and a
+       second commit that changes only a threshold follows at ``C`` = 1,000.
+       While it is pending, the ring schedules every frame before it with the
+       active ``LATENCY``, so the word of frame 885 leaves at 1,085 in place
+       of that of frame 829. With ``LATENCY`` raised and then lowered 190
+       frames later, 35 words due at ``F + 256`` never leave. The unit kept
+       only two ``LATENCY`` values.
+     - High
+     - The trigger ring keeps a queue of ``LATENCY`` generations, one per
+       commit, sized for the closest commits that the commit rules allow. The
+       oldest waiting generation takes over at its ``C + LATENCY``, and a
+       frame is read only under the generation it belongs to.
+     - ``test-trig_out``, ``test-top-latency_lower_then_commit``,
+       ``test-top-latency_raise_then_lower``
+   * - 41
+     - ``ALIGN_DELAY`` lowered from 48 to 36 at ``C`` releases frames
+       ``C - 17`` to ``C`` and their ``F + 30`` up to 24 cycles before
+       ``T_F + 60``. The gather read each frame at the release of ``F + 30``,
+       before its calibration and trigger records had arrived, and wrote the
+       row empty without ``DATA_LOST``.
+     - High
+     - The records of such a frame are written at ``T_F + 69``, nine cycles
+       after its trigger word is formed, as "Readout" now states. The readout
+       keeps each release for 30 frames to find these frames, and the gather
+       holds 64 frames, because records of frames up to 55 later can arrive
+       before such a frame is read.
+     - ``test-readout``, ``test-top-readout_lower_led``
+   * - 42
+     - A link stores nothing for 32,768 frames or more, sending an empty
+       record in every frame, and then sends hits again. The last frame
+       stored, compared in 16 bits, then looks ahead of every new frame, and
+       every hit is dropped as ``DUPLICATE`` until 65,536 frames have passed.
+       A record exactly 65,536 frames after the last in-time frame was taken
+       for that frame.
+     - High
+     - The checker forgets each remembered frame once the release pointer has
+       passed it, so every comparison lies within the release window. A link
+       whose ``cur`` falls 24,576 frames behind counts as stale, as "Link
+       lock" states. Assertions check that remembered frames stay near the
+       release pointer.
+     - ``test-link_rx``, ``test-top-link_quiet_spell``,
+       ``test-top-link_late_wrap``
+   * - 43
+     - A link stores a hit of ``F + 5`` on channel ``c``, a sync record
+       relocks it to ``F``, and frames ``F`` to ``F + 5`` each bring a hit on
+       ``c``. The second hit of ``F + 5`` is stored too, and the reader ORs
+       both energies into the channel.
+     - High
+     - Check 10 drops every hit and aux record of a revisited frame and marks
+       the frame, and check 9 counts the entries stored in the current visit,
+       as "Classification" now states. An assertion in the link buffer checks
+       that no frame holds two entries of one channel or aux line. Both link
+       protocol models check the new rule.
+     - ``test-link_rx``, ``test-top-link_relock_revisit``, ``make model``
+   * - 44
+     - ``ALIGN_DELAY`` lowered from 81 to 47 in the formal build, and an
+       accept for frame ``C - 37`` whose window was written before the jump.
+       The reader judged each group read by the distance of its frame to the
+       writer's frame, which the jump moved past rows that were never
+       written again, so intact frames were left out with ``DATA_LOST``.
+     - Medium
+     - The reader marks the rows that the writer writes while an event is
+       read, and judges every index check and group read by the index rule
+       and those marks.
+     - ``test-readout``, ``test-top-readout_lower_index``
+   * - 45
+     - The same jump while an accept waits in the queue behind a stalled
+       stream. The queue expired the accept by the writer's frame number and
+       sent it without records, although every row of its window was intact.
+     - Medium
+     - An accept expires when the writer is past its window and the last
+       ``INDEX_FRAMES`` frames were written without a gap, or when it has
+       waited 24,576 frames, which keeps a row from being read for a frame
+       65,536 later.
+     - ``test-readout_formal``
+   * - 46
+     - A read of ``GEO_COL`` entry 0 set up in the cycle after the write of
+       0xFFFFFFFF returned 0xFFFFFFFF, because the register block bypassed
+       the unit with the whole write data. The same held for ``GEO_ROW``,
+       ``HODO_MATCH`` and ``HODO_RANGE``.
+     - Low
+     - The bypass keeps only the bits that the table holds.
+     - ``test-hist``, ``test-top-table_read_after_write``
+   * - 47
+     - Three assertions stopped simulations on legal input:
+       ``a_record_in_window`` compared a record still in the group read
+       pipeline with the window of the next event, ``a_covered_complete``
+       counted frames that the writer stepped over without writing, and
+       ``a_active_only_at_switch`` took the reload of the defaults by a reset
+       for a switch.
+     - Low
+     - Each record carries its event's window through the pipeline, the
+       writer's position steps only on rows written, and the geometry check
+       skips the first cycle after reset.
+     - ``test-top-readout_queue_stall``,
+       ``test-top-busy_covered_passed_over``,
+       ``test-top-busy_covered_before_sync``,
+       ``test-top-reset_after_geometry_commit``
+   * - 48
+     - In the formal build every word is late, so after a commit the ring
+       keeps its last on-time words. 65,536 frames later their slots match
+       the counter's frames again, and eight words left on time before their
+       frames were released.
+     - Medium
+     - A late word clears the written mark of its ring slot.
+     - ``test-top-latency_commit_wrap``
+   * - 49
+     - The equivalence step of ``make pnr`` switched its proof to let the
+       reference's open values take any value whenever the reference held
+       one, and still reported the netlist as equivalent.
+     - Low
+     - The step fails when the reference leaves values open, and the result
+       names the mode of the proof.
+     - ``make pnr``

@@ -3,6 +3,7 @@
 module tct_ram_1r1w #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 32,
+    parameter int MAX_MACRO_DEPTH = 128,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
@@ -31,12 +32,12 @@ module tct_ram_1r1w #(
     return (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
   endfunction
 
-  // Pick the fewest macros, then the shallower one
+  // Pick the fewest macros no deeper than the limit, then the shallower one
   function automatic int best_kind();
     int best;
-    best = KIND_128X64;
-    for (int kind = 1; kind < NUM_KINDS; kind++) begin
-      if (kind_rows(kind) <= kind_rows(best)) begin
+    best = KIND_64X64;
+    for (int kind = 0; kind < NUM_KINDS; kind++) begin
+      if ((kind_depth(kind) <= MAX_MACRO_DEPTH) && (kind_rows(kind) < kind_rows(best))) begin
         best = kind;
       end
     end

@@ -56,6 +56,7 @@ module tct_readout_gather
   localparam int RELEASED_FRAMES = 256;
   localparam int RELEASED_W = $clog2(RELEASED_FRAMES);
   localparam int GATHER_DEPTH = 2 * GATHER_SLOTS;
+  localparam int GATHER_MACRO_DEPTH = 64;
 
   typedef struct packed {
     frame_t                     frame;
@@ -172,8 +173,11 @@ module tct_readout_gather
       {read_frame_r[GATHER_SLOT_W-1:0], 1'b0};
   assign frame_addr = i_read_frame[GATHER_SLOT_W-1:0];
 
+  // Build the cluster and singles stores from 64-deep register files. The router left thousands of
+  // spacing faults between the pins of the 128-deep ones and the supply straps beside them.
   tct_ram_1r1w #(
       .DEPTH(GATHER_DEPTH),
+      .MAX_MACRO_DEPTH(GATHER_MACRO_DEPTH),
       .WIDTH($bits(cluster_entry_t))
   ) u_cluster_ram (
       .i_clk  (i_clk),
@@ -188,6 +192,7 @@ module tct_readout_gather
 
   tct_ram_1r1w #(
       .DEPTH(GATHER_DEPTH),
+      .MAX_MACRO_DEPTH(GATHER_MACRO_DEPTH),
       .WIDTH($bits(single_entry_t))
   ) u_single_ram (
       .i_clk  (i_clk),

@@ -20,7 +20,6 @@ module tct_ram_1r1w #(
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
   // Platform register files, as kind numbers, all 64 bits wide
-  localparam int NUM_KINDS = 2;
   localparam int KIND_128X64 = 0;
   localparam int KIND_64X64 = 1;
 
@@ -34,14 +33,11 @@ module tct_ram_1r1w #(
 
   // Pick the fewest macros no deeper than the limit, then the shallower one
   function automatic int best_kind();
-    int best;
-    best = KIND_64X64;
-    for (int kind = 0; kind < NUM_KINDS; kind++) begin
-      if ((kind_depth(kind) <= MAX_MACRO_DEPTH) && (kind_rows(kind) < kind_rows(best))) begin
-        best = kind;
-      end
-    end
-    return best;
+    logic deep_fits;
+    logic deep_fewer;
+    deep_fits  = kind_depth(KIND_128X64) <= MAX_MACRO_DEPTH;
+    deep_fewer = kind_rows(KIND_128X64) < kind_rows(KIND_64X64);
+    return (deep_fits && deep_fewer) ? KIND_128X64 : KIND_64X64;
   endfunction
 
   // Every macro pin is driven by a register and every macro output is registered before the row

@@ -3,6 +3,10 @@
 // Drop the padding bits of the last macro column, which the RAM wrappers read back but never use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tct_ram_1*.sv" -match "*selected_rdata*"
 
+// Drop the row bits of the registered write address of a macro array of several rows, whose write
+// row is decoded from the address ahead of that register
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tct_ram_1r1w.sv" -match "*req_waddr_r*"
+
 // Allow unused package constants, because the package serves every build and unit and no build
 // uses all of them
 lint_off -rule UNUSEDPARAM -file "*rtl/tct_pkg.sv"

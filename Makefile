@@ -131,7 +131,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 # Run every test in its own folder. The scenarios that simulate longest start first, so that
 # none of them is left alone at the end of a parallel run.
-TOP_FIRST := large_units large_basic long_run reset_edges_large position_records_large
+TOP_FIRST := large_units large_basic long_run reset_edges_large position_records_large link_late_wrap \
+  latency_commit_wrap link_quiet_spell
 test: $(addprefix test-top-,$(filter $(TOP_TESTS),$(TOP_FIRST))) $(addprefix test-,$(TEST_NAMES)) \
   test-model test-top
 

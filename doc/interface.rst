@@ -1613,7 +1613,7 @@ records. Without a word limit, ``P`` is ``(W - 1) * n + 19``. Mask words and the
 trailer are not read from the ring and do not count in ``P``.
 
 ``D`` and ``R_F`` need no allowance for the registered inputs. The accept, the
-counter frame, the release that times the row writes and the stream handshake
+counter frame, the releases that time the row writes and the stream handshake
 all reach the rule one cycle after the pins, so every interval that the rule
 compares keeps its length. The stream leaves one cycle after the reader reads
 it, so the trailer that ends ``Q`` now comes one cycle later after the last

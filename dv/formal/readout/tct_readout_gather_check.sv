@@ -287,6 +287,11 @@ module tct_readout_gather_check
   localparam int SINGLE_FRAME_LSB = SINGLE_ENTRY_W - FRAME_W;
   localparam int RECORDS_W = MAX_CLUSTERS * RECORD_W;
 
+  // The cluster and singles stores are two rows of 64-deep register files, row by the top address
+  // bit
+  localparam int MACRO_ADDR_W = 6;
+  localparam int MACRO_ROWS = 2;
+
   logic                       track_requested;
   frame_t                     track_lag;
   logic   [GATHER_ADDR_W-1:0] track_top_address;
@@ -428,8 +433,8 @@ module tct_readout_gather_check
 
   assign cluster_pending = u_dut.u_cluster_ram.req_wdata_r;
   assign single_pending = u_dut.u_single_ram.req_wdata_r;
-  assign cluster_write_pending = u_dut.u_cluster_ram.g_macro.row_we_r[0];
-  assign single_write_pending = u_dut.u_single_ram.g_macro.row_we_r[0];
+  assign cluster_write_pending = |u_dut.u_cluster_ram.g_macro.row_we_r;
+  assign single_write_pending = |u_dut.u_single_ram.g_macro.row_we_r;
   assign cluster_pending_lag = last_rel_r - cluster_pending[CLUSTER_FRAME_LSB+:FRAME_W];
   assign single_pending_lag = last_rel_r - single_pending[SINGLE_FRAME_LSB+:FRAME_W];
 
@@ -453,8 +458,63 @@ module tct_readout_gather_check
       single_pending_lag <= FRAME_W'(RECORD_AGE_MAX + 1)));
 `endif
 
+  // Each row enable of a store follows the row bit of its registered address, which the induction
+  // needs because the two are separate registers of the wrapper
+  for (genvar macro_row = 0; macro_row < MACRO_ROWS; macro_row++) begin : g_row_rules
+`ifdef TCT_PROOF_CLUSTERS
+    a_cluster_row_write :
+    assert property (@(posedge i_clk) !started_r || !u_dut.u_cluster_ram.g_macro.row_we_r[macro_row]
+        || u_dut.u_cluster_ram.req_waddr_r[GATHER_ADDR_W-1] == 1'(macro_row));
+
+    a_cluster_row_read :
+    assert property (@(posedge i_clk) !started_r || !u_dut.u_cluster_ram.g_macro.row_re_r[macro_row]
+        || u_dut.u_cluster_ram.req_raddr_r[GATHER_ADDR_W-1] == 1'(macro_row));
+`endif
+
+`ifdef TCT_PROOF_SINGLES
+    a_single_row_write :
+    assert property (@(posedge i_clk) !started_r || !u_dut.u_single_ram.g_macro.row_we_r[macro_row]
+        || u_dut.u_single_ram.req_waddr_r[GATHER_ADDR_W-1] == 1'(macro_row));
+
+    a_single_row_read :
+    assert property (@(posedge i_clk) !started_r || !u_dut.u_single_ram.g_macro.row_re_r[macro_row]
+        || u_dut.u_single_ram.req_raddr_r[GATHER_ADDR_W-1] == 1'(macro_row));
+`endif
+  end
+
+  // The read stages of the row mux follow the row enables of the same reads
+`ifdef TCT_PROOF_CLUSTERS
+  a_cluster_read_enable :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_cluster_ram.g_macro.g_rows.req_re_r
+      == |u_dut.u_cluster_ram.g_macro.row_re_r);
+
+  a_cluster_read_stage :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_cluster_ram.g_macro.g_rows.array_read_r
+      == (u_dut.u_cluster_ram.g_macro.g_row[0].row_read_r
+      || u_dut.u_cluster_ram.g_macro.g_row[1].row_read_r));
+`endif
+
+`ifdef TCT_PROOF_SINGLES
+  a_single_read_enable :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_single_ram.g_macro.g_rows.req_re_r
+      == |u_dut.u_single_ram.g_macro.row_re_r);
+
+  a_single_read_stage :
+  assert property (@(posedge i_clk) !started_r || u_dut.u_single_ram.g_macro.g_rows.array_read_r
+      == (u_dut.u_single_ram.g_macro.g_row[0].row_read_r
+      || u_dut.u_single_ram.g_macro.g_row[1].row_read_r));
+`endif
+
   for (genvar half = 0; half < 2; half++) begin : g_entry
     logic    [  GATHER_ADDR_W-1:0] address;
+    logic    [   MACRO_ADDR_W-1:0] macro_address;
+    logic                          row;
+    record_t [CLUSTER_COLUMNS-1:0] cluster_row_column   [MACRO_ROWS];
+    record_t [ SINGLE_COLUMNS-1:0] single_row_column    [MACRO_ROWS];
+    record_t [CLUSTER_COLUMNS-1:0] cluster_row_out      [MACRO_ROWS];
+    record_t [ SINGLE_COLUMNS-1:0] single_row_out       [MACRO_ROWS];
+    logic    [     MACRO_ROWS-1:0] cluster_row_read;
+    logic    [     MACRO_ROWS-1:0] single_row_read;
     record_t [CLUSTER_COLUMNS-1:0] cluster_column;
     record_t [ SINGLE_COLUMNS-1:0] single_column;
     record_t [CLUSTER_COLUMNS-1:0] cluster_out_column;
@@ -467,20 +527,32 @@ module tct_readout_gather_check
     logic                          single_match;
 
     assign address = {track_frame_r[GATHER_SLOT_W-1:0], 1'(half)};
+    assign macro_address = address[MACRO_ADDR_W-1:0];
+    assign row = address[GATHER_ADDR_W-1];
 
-    for (genvar column = 0; column < CLUSTER_COLUMNS; column++) begin : g_cluster_column
-      assign cluster_column[column] =
-          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.mem_r[address];
-      assign cluster_out_column[column] =
-          u_dut.u_cluster_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.rdata_out;
+    for (genvar macro_row = 0; macro_row < MACRO_ROWS; macro_row++) begin : g_macro_row
+      for (genvar column = 0; column < CLUSTER_COLUMNS; column++) begin : g_cluster_column
+        assign cluster_row_column[macro_row][column] = u_dut.u_cluster_ram.g_macro.g_row[
+            macro_row].g_column[column].g_64x64.u_macro.mem_r[macro_address];
+        assign cluster_row_out[macro_row][column] = u_dut.u_cluster_ram.g_macro.g_row[
+            macro_row].g_column[column].g_64x64.u_macro.rdata_out;
+      end
+
+      for (genvar column = 0; column < SINGLE_COLUMNS; column++) begin : g_single_column
+        assign single_row_column[macro_row][column] = u_dut.u_single_ram.g_macro.g_row[
+            macro_row].g_column[column].g_64x64.u_macro.mem_r[macro_address];
+        assign single_row_out[macro_row][column] = u_dut.u_single_ram.g_macro.g_row[
+            macro_row].g_column[column].g_64x64.u_macro.rdata_out;
+      end
+
+      assign cluster_row_read[macro_row] = u_dut.u_cluster_ram.g_macro.g_row[macro_row].row_read_r;
+      assign single_row_read[macro_row]  = u_dut.u_single_ram.g_macro.g_row[macro_row].row_read_r;
     end
 
-    for (genvar column = 0; column < SINGLE_COLUMNS; column++) begin : g_single_column
-      assign single_column[column] =
-          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.mem_r[address];
-      assign single_out_column[column] =
-          u_dut.u_single_ram.g_macro.g_row[0].g_column[column].g_128x64.u_macro.rdata_out;
-    end
+    assign cluster_column = cluster_row_column[row];
+    assign cluster_out_column = cluster_row_out[row];
+    assign single_column = single_row_column[row];
+    assign single_out_column = single_row_out[row];
 
     assign cluster_entry = CLUSTER_ENTRY_W'(cluster_column);
     assign single_entry = SINGLE_ENTRY_W'(single_column);
@@ -540,15 +612,25 @@ module tct_readout_gather_check
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE]
         || request_frame_r[READ_STAGE] != track_frame_r
         || (u_dut.u_cluster_ram.req_raddr_r == address
-        && u_dut.u_cluster_ram.g_macro.row_re_r[0] && !cluster_pending_here));
+        && u_dut.u_cluster_ram.g_macro.row_re_r[row] && !cluster_pending_here));
 
     a_cluster_read_macro :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+1]
         || request_frame_r[READ_STAGE+1] != track_frame_r
-        || (u_dut.u_cluster_ram.g_macro.g_row[0].row_read_r
+        || (cluster_row_read[row]
         && cluster_same(
         CLUSTER_ENTRY_W'(cluster_out_column), cluster_entry, track_slot_r
     ) && !cluster_pending_here));
+
+    a_cluster_read_row :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+1]
+        || request_frame_r[READ_STAGE+1] != track_frame_r
+        || u_dut.u_cluster_ram.g_macro.g_rows.data_row_r == row);
+
+    a_cluster_out_row :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+2]
+        || request_frame_r[READ_STAGE+2] != track_frame_r
+        || u_dut.u_cluster_ram.g_macro.g_rows.out_row_r == row);
 
     a_cluster_read_data :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+2]
@@ -562,14 +644,24 @@ module tct_readout_gather_check
     a_single_read_request :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE]
         || request_frame_r[READ_STAGE] != track_frame_r
-        || (u_dut.u_single_ram.req_raddr_r == address && u_dut.u_single_ram.g_macro.row_re_r[0]
+        || (u_dut.u_single_ram.req_raddr_r == address && u_dut.u_single_ram.g_macro.row_re_r[row]
         && !single_pending_here));
 
     a_single_read_macro :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+1]
         || request_frame_r[READ_STAGE+1] != track_frame_r
-        || (u_dut.u_single_ram.g_macro.g_row[0].row_read_r
+        || (single_row_read[row]
         && SINGLE_ENTRY_W'(single_out_column) == single_entry && !single_pending_here));
+
+    a_single_read_row :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+1]
+        || request_frame_r[READ_STAGE+1] != track_frame_r
+        || u_dut.u_single_ram.g_macro.g_rows.data_row_r == row);
+
+    a_single_out_row :
+    assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+2]
+        || request_frame_r[READ_STAGE+2] != track_frame_r
+        || u_dut.u_single_ram.g_macro.g_rows.out_row_r == row);
 
     a_single_read_data :
     assert property (@(posedge i_clk) !started_r || !request_valid_r[READ_STAGE+2]

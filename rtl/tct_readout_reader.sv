@@ -99,6 +99,7 @@ module tct_readout_reader
   logic [WINDOW_FRAMES_W-1:0] scan_left_r;
   logic scan_issue;
   logic scan_pair;
+  logic [WINDOW_FRAMES_W-1:0] scan_step;
   logic [INDEX_READ_LATENCY-1:0] lookup_valid_r;
   logic [INDEX_READ_LATENCY-1:0] lookup_pair_r;
   frame_t [INDEX_READ_LATENCY-1:0] lookup_frame_r;
@@ -204,6 +205,7 @@ module tct_readout_reader
   // parity, so one read returns a frame and the next one.
   assign scan_issue = (state_r == ST_BODY) && (scan_left_r != '0) && span_space && i_phase;
   assign scan_pair = scan_left_r != WINDOW_FRAMES_W'(1);
+  assign scan_step = !scan_issue ? '0 : scan_pair ? WINDOW_FRAMES_W'(2) : WINDOW_FRAMES_W'(1);
   assign o_index_re = scan_issue;
   assign o_index_addr = scan_frame_r[INDEX_ADDR_W-1:0];
 
@@ -419,8 +421,8 @@ module tct_readout_reader
         event_number_r <= event_number_r + 1'b1;
         scan_left_r <= i_head_expired ? '0 :
             WINDOW_FRAMES_W'(i_before) + WINDOW_FRAMES_W'(i_after) + 1'b1;
-      end else if (scan_issue) begin
-        scan_left_r <= scan_left_r - (scan_pair ? WINDOW_FRAMES_W'(2) : WINDOW_FRAMES_W'(1));
+      end else begin
+        scan_left_r <= scan_left_r - scan_step;
       end
 
       if (state_r != ST_MASK || (out_space && mask_last)) begin

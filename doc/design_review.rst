@@ -405,8 +405,10 @@ unit test runs as ``make test-NAME`` and a top-level scenario as
        that the 2,904 input bits fit within its buffer limit. The latencies
        at the ports moved by one or two cycles, and the busy guarantee now
        asks for at most one accept in two consecutive cycles.
-     - ``make pnr`` (``readout_macros`` +279.9 ps setup at WC and +8.4 ps
-       hold at BC), ``make pnr-readout``, ``test-readout``,
+     - ``make pnr`` (``readout_macros`` +269.4 ps setup at WC and +9.8 ps
+       hold at BC on commit ``f4d9a1c``, with 8 pins past the slew limit
+       and none past the capacitance limit), ``make pnr-readout``,
+       ``test-readout``,
        ``test-top-busy_full_load``, ``test-top-full_load_window_loss``
    * - 38
      - A commit at ``C`` = 1,408 lowers ``ALIGN_DELAY`` from 48 to 8, so

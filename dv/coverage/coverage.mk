@@ -28,10 +28,11 @@ COV_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+$(if $(2),2,0)
 COV_TOP_TESTS := $(patsubst %:small,%,$(filter %:small,$(TOP_BUILDS)))
 COV_UNITS := $(TEST_NAMES)
 
-# Leave out long_run, whose 34,000 frames take longer than COV_RUN_TIMEOUT under the unoptimized
-# coverage build. It exists for the 16-bit frame wrap, which the simulator runs in make test, and
-# the merged data of the other runs reaches every cover point without it.
-COV_TOP_TESTS := $(filter-out long_run,$(COV_TOP_TESTS))
+# Leave out long_run and link_late_wrap, whose 34,000 and 65,600 frames take longer than
+# COV_RUN_TIMEOUT under the unoptimized coverage build. They exist for the 16-bit frame wrap, which
+# the simulator runs in make test, and the merged data of the other runs reaches every cover point
+# without them.
+COV_TOP_TESTS := $(filter-out long_run link_late_wrap,$(COV_TOP_TESTS))
 
 # Leave out the runs listed as known failures, which leave no data
 COV_TOP_TESTS := $(filter-out $(patsubst top-%,%,$(filter top-%,$(KNOWN_FAILURES))),$(COV_TOP_TESTS))

@@ -42,7 +42,7 @@ COV_UNITS := $(filter-out $(KNOWN_FAILURES),$(COV_UNITS))
 # half a percentage point, the same line and branch coverage. make coverage-all runs every scenario
 # and unit testbench and checks that this still holds. The scenarios left out run in make test.
 COV_SET_TOP_TESTS := apb_errors hodo_tables late_words latency_max pair_full_load pair_latency_edge \
-  realign_lower reset_pulse unit_registers
+  readout_lower_led realign_lower reset_pulse table_read_after_write unit_registers
 COV_SET_UNITS := link_rx readout
 
 # Stop on a name that is neither a scenario nor a unit test

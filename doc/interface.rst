@@ -1497,9 +1497,10 @@ At full load every frame writes ``W`` words, 38 in the large build and 32 in the
 small build, and the stream sends at most one word per cycle. An event of a
 window of ``n = BEFORE + AFTER + 1`` frames then holds ``W * n + MASK_WORDS + 2``
 words, which is 213 words for five frames in the large build and 166 in the small
-build. Every header is followed by at most five idle cycles, so the stream
-sustains one accept per about 109 frames (85 in the small build) at that window,
-and faster accepts wait in the queue.
+build. At full load, where the first window frame holds records and
+``WORD_LIMIT`` is above 0, every header is followed by at most five idle
+cycles, so the stream sustains one accept per about 109 frames (85 in the small
+build) at that window, and faster accepts wait in the queue.
 
 The writer rewrites one row every two cycles while the event takes ``W`` cycles
 per window frame, so a late event can lose the frames at the end of its window.
